@@ -1,0 +1,59 @@
+# Bandon-FBC build, test and sign-off targets
+
+SHELL := /bin/bash
+export TMPDIR := /tmp
+export PYTHONDONTWRITEBYTECODE := 1
+
+BUILD ?= build
+JOBS ?= 4
+RTL_F := rtl/bdn_fbc.f
+CHECK_F := rtl/bdn_fbc_check.f
+
+.PHONY: ci lint test elab mutants mutants-ci coverage formal model synth pnr perf tune clean
+
+# What CI runs on every landing
+ci: lint test elab mutants-ci
+
+lint:
+	verilator --lint-only -Wall --top-module bdn_fbc rtl/lint.vlt -f $(RTL_F)
+	verilator --lint-only -Wall --top-module bdn_fbc rtl/lint.vlt -f $(RTL_F) -f $(CHECK_F)
+	verilator --lint-only -Wall --top-module bdn_fbc rtl/lint.vlt -DBDN_FAKERAM -f $(RTL_F)
+	slang -Werror --top bdn_fbc -f $(RTL_F)
+	slang -Werror --top bdn_fbc -f $(RTL_F) -f $(CHECK_F)
+
+test:
+	bash dv/scripts/run_tests.sh ci
+
+elab:
+	mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+
+mutants-ci:
+	bash dv/mutants/run.sh ci
+
+mutants:
+	bash dv/mutants/run.sh all
+
+coverage:
+	bash dv/scripts/run_tests.sh coverage
+
+formal:
+	bash dv/formal/run.sh
+
+model:
+	bash dv/formal/murphi/run.sh
+
+synth:
+	bash syn/synth.sh
+
+pnr:
+	@echo "make pnr: not set up; see the known issues in README.rst" && exit 1
+
+perf:
+	bash dv/scripts/run_tests.sh perf
+
+tune:
+	python3 dv/model/tune.py
+
+clean:
+	rm -rf $(BUILD) dv/build

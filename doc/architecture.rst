@@ -1,0 +1,167 @@
+Architecture
+============
+
+Bandon-FBC sits between a video codec and DRAM. The codec writes each
+reconstructed frame into a tiled aperture, and we compress every 32x4 tile
+losslessly on its way to DRAM. The codec reads its reference frame back
+through the same aperture, and we serve those reads from a 256 KiB ring that
+holds the motion-search window in compressed form. A prefetcher keeps the
+ring ahead of the codec, so most reads never wait on DRAM. Everything runs on
+one 400 MHz clock with one asynchronous reset, synchronized inside the top
+level.
+
+Units
+-----
+
+==========================  ======================  ==========================================
+Unit                        Module                  Job
+==========================  ======================  ==========================================
+Aperture                    ``bdn_aperture``        Codec AXI4 slave, burst checks, P010
+                                                    conversion, tile requests, in-order R and B
+Compressor                  ``bdn_compressor``      Four row lanes at one sample per clock,
+                                                    record assembly, CRC, raw and constant
+Write engine                ``bdn_write_engine``    DRAM write channel, 16-record buffer, one
+                                                    retry, write timeouts
+Header manager              ``bdn_header_mgr``      Pending headers and combined header lines,
+                                                    header cache for the reference windows
+Ring tier                   ``bdn_ring``            Eight SECDED banks, two regions with
+                                                    wraparound, tile index, windows, retirement
+Prefetch and miss engine    ``bdn_fetch``           DRAM read channel with 32 trackers,
+                                                    prefetch, demand lookup, merge, miss buffer,
+                                                    in-order dispatch
+Decompressor (two)          ``bdn_decompressor``    Record load and checks, four parsers, the
+                                                    reconstruction wavefront at eight samples
+                                                    per clock
+Job control                 ``bdn_job_ctrl``        APB4 registers, shadowed descriptor, job
+                                                    sequencing, abort, fault log, interrupt
+==========================  ======================  ==========================================
+
+The package ``bdn_pkg`` holds every shared width, the packed structs that
+cross unit boundaries, and the CRC-16 and SECDED functions. The common
+library in ``rtl/lib`` holds the FIFO, the skid buffer, the round-robin
+arbiter, the reset synchronizer and the two RAM wrappers (single-port and
+one-read one-write). Every RAM in the design sits behind one of those
+wrappers. In simulation they are behavioral arrays, and in synthesis they map
+to the platform's memory macros.
+
+Block diagram::
+
+              codec AXI4 slave                         APB4, irq
+                    |                                      |
+              +-----------+                          +-----------+
+              | aperture  |------ tile bitmap ------>| job ctrl  |<-- faults
+              +-----------+                          +-----------+
+        tiles |   ^ beats   | tile requests
+              v   |         v
+     +------------+   +-----------+   index, alloc   +-----------+
+     | compressor |   |  fetch    |<---------------->|   ring    |
+     +------------+   | 32 trackers                  | 8 banks   |
+        records |     | miss buffer --- quads --+    +-----------+
+              v       +-----------+             |          | quads
+     +--------------+    |   ^  dispatch        v          v
+     | write engine |    |   |           +-------------------+
+     +--------------+    |   +-----------| decompressor x 2  |
+       |   ^ lines       | header beats  +-------------------+
+       |   |             v
+       |  +----------------+
+       |  | header manager |
+       |  +----------------+
+       v                 |
+     DRAM AXI4 master (writes from the write engine, reads from fetch)
+
+Write path
+----------
+
+The aperture checks every write burst against the burst rules of the
+interface document and converts the codec's beats into tile transfers of 16
+samples each, eight per tile. P010 containers lose their low six bits here.
+A burst that breaks a rule is answered with SLVERR, and every tile it touched
+is sent down the same path as a one-transfer invalidation, so invalidations
+stay in order with the records of the same tile.
+
+The compressor runs four row lanes. Each lane predicts, maps and Rice-codes
+one sample per clock, so a tile takes 32 cycles in the lanes and the next tile
+starts right behind it. An assembler joins the prefix and the four substreams
+into 128-bit words, runs the CRC, and picks constant, compressed or raw. The
+tile buffers in front of the lanes are deep enough that the lanes never wait
+for the assembler.
+
+The write engine keeps every record in its 16-record buffer until DRAM has
+acknowledged it. It writes each record to the tile's 256-byte slot as one
+burst, and retries once on an error response or a timeout. Only after the
+OKAY does the header manager see the tile's new header. It collects headers
+into lines of eight (one 16-byte beat) and hands complete lines back to the
+write engine, so a header never reaches DRAM before its data.
+
+Read path
+---------
+
+The fetch engine owns the DRAM read channel. It reads the header rows of each
+window a row ahead of the prefetcher, and the header manager validates and
+caches them. The prefetcher then walks each window in raster order. For each
+tile it takes the header from the cache, allocates the record's sectors at the
+head of the plane's ring region, marks the index entry in flight and issues
+the read. Beats are written straight into the ring as they arrive, so the ring
+itself is the reorder buffer.
+
+A codec read becomes one tile request per tile. The demand lookup pipeline
+reads the tile index and classifies each request as a hit, a merge onto a fill
+in flight, a concealment of a known fault or a miss. A miss goes to DRAM
+through the 16-entry miss buffer and never needs ring space, so a full ring
+cannot stall the read path. Requests leave the dispatch queue in order and go
+to whichever decompressor is free. A request for the tile that a decompressor
+has just been given shares that decode.
+
+The lookup pipeline reads the index in its first cycle and places the request
+in the dispatch queue in its fourth. The ring forwards index writes made in
+the first two cycles to the result, and the fetch engine watches fill
+completions in the third and fourth cycles. The Murphi model of the pipeline
+(``dv/formal/murphi/lookup_pipeline.m``) shows that without the second of
+these a request can wait forever on a fill that has already ended.
+
+Each plane has its own window and its own ring region. A window advances
+when the codec reads a row at or below the window's first row plus the job's
+trailing count, and the rows above it retire in two steps. They stop hitting
+at once, and their sectors are freed when the retire marker reaches the head
+of the dispatch queue with every earlier load finished and no fill in flight
+to those rows.
+
+Decompressor
+------------
+
+A decompressor loads a record from the ring or the miss buffer four words per
+cycle, checks the prefix against the header and the CRC over the sectors the
+prefix implies, and hands each of its four parsers a starting bit. A parser
+takes one codeword pair per clock from a pre-aligned bit window. Both unary
+parts of a pair come first, so one scan finds both quotients without knowing
+the Rice parameter, and the pointer update never waits on reconstruction.
+Reconstruction runs as a wavefront in which row ``r`` starts one cycle after
+row ``r - 1``. The output buffer releases beats in raster order as soon as
+their rows are complete.
+
+Errors
+------
+
+Every fault is logged with the frame tag, plane, tile position and cause, and
+raises the interrupt. A faulted tile reads back as the job's concealment
+values, or with SLVERR on every beat when the job asks for it. The causes,
+where they are found and the log format are listed in the interface
+document.
+
+Trackers and generations
+------------------------
+
+Every DRAM read carries its tracker number and a generation bit as its ID. A
+read ends exactly once, with its last beat or with a timeout. A timed-out
+tracker flips its generation and stays out of use until its late data has
+arrived or one more timeout period has passed, and data of a stale generation
+is dropped and counted. The Murphi model of the read protocol
+(``dv/formal/murphi/read_protocol.m``) checks that with this rule a present
+ring entry always holds its own tile of the current job, that a merge or a
+miss only ever waits on a read in flight, and that no wrong data is returned
+as good. It models the record CRC and the header frame tag as an exact check
+of the tile and job a response belongs to. A response that reaches the wrong
+read after two generation flips is therefore caught as a fault, not returned
+as data. The model runs two tiles, one tracker, three responses in flight and
+a cycle of three jobs, and it leaves out sector allocation, the miss buffer's
+sharing and abort.

@@ -1,0 +1,286 @@
+Interface
+=========
+
+The block has one clock, one active-low reset, a 128-bit AXI4 slave port
+toward the codec, a 128-bit AXI4 master port toward DRAM, an APB4 register
+port and one interrupt. This document gives everything that is seen at those
+ports. The record and header formats are in the tile format document.
+
+Ports
+-----
+
+Ports keep the AMBA signal names behind an interface prefix (``s_axi_`` for
+the codec, ``m_axi_`` for DRAM, plain names for APB).
+
+=================  =====  =====  ==============================================
+Port               Dir    Width  Meaning
+=================  =====  =====  ==============================================
+``clk``            in     1      Block clock, 400 MHz
+``rst_n``          in     1      Asynchronous reset, active low
+``s_axi_aw*``      in     \-     Codec write address: ``id`` (6), ``addr`` (32),
+                                 ``len`` (8), ``size`` (3), ``burst`` (2),
+                                 ``valid``, and ``awready`` out
+``s_axi_w*``       in     \-     Codec write data: ``data`` (128), ``strb``
+                                 (16), ``last``, ``valid``, and ``wready`` out
+``s_axi_b*``       out    \-     Codec write response: ``id``, ``resp``,
+                                 ``valid``, and ``bready`` in
+``s_axi_ar*``      in     \-     Codec read address, as ``aw``
+``s_axi_r*``       out    \-     Codec read data: ``id``, ``data``, ``resp``,
+                                 ``last``, ``valid``, and ``rready`` in
+``m_axi_aw*``      out    \-     DRAM write address: ``id`` (6), ``addr``
+                                 (40), ``len``, ``size``, ``burst``,
+                                 ``valid``, and ``awready`` in
+``m_axi_w*``       out    \-     DRAM write data
+``m_axi_b*``       in     \-     DRAM write response
+``m_axi_ar*``      out    \-     DRAM read address
+``m_axi_r*``       in     \-     DRAM read data
+``paddr``          in     12     APB address
+``psel``           in     1      APB select
+``penable``        in     1      APB enable
+``pwrite``         in     1      APB write
+``pwdata``         in     32     APB write data
+``pstrb``          in     4      APB write strobes
+``pprot``          in     3      APB protection, ignored
+``pready``         out    1      APB ready
+``prdata``         out    32     APB read data
+``pslverr``        out    1      APB error
+``irq``            out    1      Interrupt, level, active high
+=================  =====  =====  ==============================================
+
+AXI signals that are not listed (lock, cache, prot, qos, region, user) are not
+present. The interconnect must tie them off.
+
+Aperture
+--------
+
+The codec sees the frames through a 32 MiB aperture. Address bits above bit
+24 are ignored. The fields are placed at fixed bits:
+
+============  =========================  ====================================
+Bits          8-bit job (NV12)           10-bit job (P010)
+============  =========================  ====================================
+24            Surface (0 target, 1 reference)
+23            Plane (0 luma, 1 chroma)
+22:14         Tile row
+13            Must be zero               Tile column bit 5
+12:8          Tile column bits 5 to 1    Tile column bits 4 to 0
+7             Tile column bit 0          Byte within tile bit 7
+6:0           Byte within tile           Byte within tile bits 6 to 0
+============  =========================  ====================================
+
+A tile is 128 bytes at 8 bits and 256 bytes in P010. Row ``r`` of a tile
+starts at byte ``32r`` (8-bit) or ``64r`` (P010). A luma tile row holds 32
+samples. A chroma tile row holds 16 CbCr pairs. An 8-bit sample takes one
+byte. A P010 sample takes two bytes, little-endian, with the value in bits 15
+to 6. The low six bits are dropped on write and read back as zero.
+
+Writes go to the target surface and reads to the reference surface. A frame is
+``width_tiles`` tiles wide (1 to 64) and ``height_rows`` luma tile rows high
+(1 to 512, even). The chroma plane has ``height_rows / 2`` tile rows of the
+same width.
+
+Burst rules
+-----------
+
+A codec burst is legal when all of the following hold:
+
+* the burst type is INCR and the size is 16 bytes,
+* it starts on a tile boundary and covers whole tiles, so ``len + 1`` is a
+  multiple of 8 (8-bit) or 16 (P010),
+* all its tiles lie in one tile row of the frame, inside the frame width and
+  height of its plane,
+* a write uses the target surface and sets every strobe of every beat, and a
+  read uses the reference surface,
+* a job is active and not aborting.
+
+A legal write is compressed tile by tile. Its B response (OKAY) is given once
+its last tile sits in the compressor's input buffer. An illegal write is
+answered with SLVERR after its last beat. Its data is dropped, each tile of
+the frame that it touched is invalidated through the header path and a
+``partial_write`` fault is logged for the burst. A write whose strobes fail
+only in a later tile still answers SLVERR, and the earlier tiles of the same
+burst are invalidated after their records, so the last header written for
+each is invalid.
+
+A legal read returns ``len + 1`` beats, row by row within each tile and tile
+by tile. An illegal read returns ``len + 1`` beats of zeros with SLVERR, makes
+no DRAM access and adds one to the illegal-read counter.
+
+Ordering
+--------
+
+Read bursts are returned whole and in the order their AR handshakes
+happened, whatever their IDs. Write responses are returned in the order of
+the AW handshakes. Reads and writes are not ordered with each other, because
+they address different surfaces.
+
+The cases where requests meet on one tile or resource have these outcomes:
+
+=====================================  ========================================
+Case                                   Outcome
+=====================================  ========================================
+The same reference tile read twice     Both reads return the same data. When
+                                       the second request reaches dispatch
+                                       right behind the first, both are served
+                                       by one decode.
+A read of a tile whose prefetch is in  The read waits for the fill and is then
+flight                                 served from the ring.
+A read of a tile outside the windows   Served from DRAM through the miss
+                                       buffer, never through the ring.
+A target tile written twice            Both records are written in order. The
+                                       second DRAM write waits for the first
+                                       one's response, so the last write wins,
+                                       and the header written last is the
+                                       second one's.
+A tile written after every tile of     The AW handshake waits until the next
+the frame has been written             job is active (or is answered with
+                                       SLVERR when none is armed).
+Abort                                  New bursts get SLVERR, queued reads
+                                       return concealment with SLVERR, and the
+                                       abort ends once every DRAM access has
+                                       ended.
+Reset                                  Every port is idle in reset and every
+                                       valid output is low. The codec, the
+                                       interconnect and DRAM are reset
+                                       together with the block.
+=====================================  ========================================
+
+Faulted tiles
+-------------
+
+A read of a tile that failed any check returns the job's concealment values
+with OKAY, or with SLVERR on every beat of that tile when ``conceal_slverr``
+is set. Luma samples read back as ``conceal_y``. Chroma samples read back as
+``conceal_cb`` in even columns and ``conceal_cr`` in odd columns. Each faulted
+tile is logged once per job.
+
+DRAM layout
+-----------
+
+Each surface has, per plane, a header buffer and a data buffer at 4 KiB
+aligned bases from the job descriptor. Headers take two bytes per tile,
+little-endian, with a row pitch of 64 tiles (128 bytes)::
+
+    header address = header_base + row * 128 + col * 2
+    slot address   = data_base + row * 16384 + col * 256
+
+A record of ``n`` sectors occupies the first ``32n`` bytes of its slot. The
+rest of the slot is never written or read.
+
+DRAM accesses
+-------------
+
+All DRAM bursts are INCR with 16-byte beats and never cross a 4 KiB boundary.
+
+============================  ======  ====================================
+Access                        Beats   ID
+============================  ======  ====================================
+Record write                  2 to 12 ``{0, record entry (4), generation}``
+Header line write             1       ``{1, line slot (4), generation}``
+Header row read               8       ``{tracker (5), generation}``
+Miss header read              1       ``{tracker (5), generation}``
+Record read                   2 to 12 ``{tracker (5), generation}``
+============================  ======  ====================================
+
+A header line covers eight consecutive tiles of one tile row (16 bytes) and
+its strobes are set for the headers it carries. At most 32 reads are
+outstanding. Read data may return in any order across IDs and interleaved.
+Every read ends with its last beat or after the job's read timeout. A read
+that timed out keeps its tracker busy until its late data has arrived or one
+more timeout period has passed, and data whose generation is stale is taken
+and dropped. Write responses may also return in any order across IDs. A
+write that gets SLVERR, DECERR or no response within the write timeout is
+written once more.
+
+Registers
+---------
+
+Registers are 32 bits wide on the APB port. Accesses take two cycles with no
+wait states. An access to an unmapped offset, a write to a read-only register
+or a read of a write-only register completes with PSLVERR and has no effect.
+Write strobes are honoured per byte.
+
+=======  ==================  ======  ==========================================
+Offset   Name                Access  Fields
+=======  ==================  ======  ==========================================
+0x000    ``ID``              RO      ``0xBDF0_0001``
+0x004    ``CTRL``            WO      bit 0 ``arm``, bit 1 ``abort``
+0x008    ``STATUS``          RO      bit 0 ``active``, bit 1 ``armed``, bit 2
+                                     ``drain``, bit 3 ``aborting``
+0x00C    ``IRQ_STATUS``      W1C     bit 0 ``job_done``, bit 1
+                                     ``fault_logged``, bit 2 ``abort_done``,
+                                     bit 3 ``log_overflow``
+0x010    ``IRQ_MASK``        RW      Same bits as ``IRQ_STATUS``, reset 0
+0x014    ``JOB_COUNT``       RO      Jobs completed since reset
+0x018    ``FAULT_LOG``       RO      Oldest fault record, removed by the read
+0x01C    ``FAULT_OVERFLOW``  RO      Fault records lost to a full log
+0x020    ``ECC_CORRECTED``   RO      Ring words corrected
+0x024    ``STALE_COUNT``     RO      Stale DRAM read responses dropped
+0x028    ``ILLEGAL_READS``   RO      Codec reads answered with SLVERR
+0x040    ``FORMAT``          RW      bit 0 ``depth10``, bit 1
+                                     ``conceal_slverr``
+0x044    ``FRAME``           RW      bits 6:0 ``width_tiles``, bits 25:16
+                                     ``height_rows``
+0x048    ``TAGS``            RW      bits 7:0 ``target_tag``, bits 15:8
+                                     ``reference_tag``
+0x04C    ``WINDOW``          RW      bits 6:0 luma ``window_rows`` (1 to 64),
+                                     bits 14:8 luma ``trailing_rows``, bits
+                                     22:16 chroma ``window_rows`` (1 to 32),
+                                     bits 30:24 chroma ``trailing_rows``
+0x050    ``RING``            RW      bits 13:0 ``luma_sectors``, a multiple of
+                                     4 from 64 to 8,128
+0x054    ``TIMEOUT``         RW      bits 15:0 ``read_timeout``, bits 31:16
+                                     ``write_timeout``, in cycles
+0x058    ``CONCEAL``         RW      bits 9:0 ``conceal_y``, bits 19:10
+                                     ``conceal_cb``, bits 29:20 ``conceal_cr``
+0x060    ``TARGET_HEADER_Y`` RW      bits 27:0 base address bits 39:12
+0x064    ``TARGET_HEADER_C`` RW      As above
+0x068    ``TARGET_DATA_Y``   RW      As above
+0x06C    ``TARGET_DATA_C``   RW      As above
+0x070    ``REF_HEADER_Y``    RW      As above
+0x074    ``REF_HEADER_C``    RW      As above
+0x078    ``REF_DATA_Y``      RW      As above
+0x07C    ``REF_DATA_C``      RW      As above
+0x0C0    Active copy         RO      0x0C0 to 0x0FC mirror 0x040 to 0x07C
+                                     for the active job
+=======  ==================  ======  ==========================================
+
+Registers 0x040 to 0x07C form the shadow descriptor. Software writes it and
+then writes ``CTRL.arm``. The shadow becomes active at once when no job is
+running, or when the running job completes, and ``STATUS.armed`` clears when
+it does. Writing the shadow while it is armed changes the job that will start.
+
+A ``FAULT_LOG`` word holds:
+
+=======  ==============================
+Bits     Field
+=======  ==============================
+5:0      Tile column
+14:6     Tile row
+15       Plane
+23:16    Frame tag
+27:24    Cause
+28       Recovered
+31       Valid (zero when the log is empty)
+=======  ==============================
+
+The causes are numbered as follows: 1 CRC, 2 length, 3 header, 4 header frame
+tag, 5 ECC, 6 read timeout, 7 read error response, 8 header row read, 9 write
+error response, 10 write timeout, 11 header write, 12 partial write.
+
+Jobs
+----
+
+A job is one target frame and its reference. It completes when every target
+tile has been written or rejected at least once (the written-tile bitmap is
+full), every data and header write has been acknowledged, every codec read
+has been returned and every DRAM read has ended. ``STATUS.drain`` is set from
+the moment the bitmap is full until the job completes. While it is set the
+aperture holds AWREADY and ARREADY low, because the codec's next accesses
+belong to the next frame. If no shadow is armed when the job completes, the
+block becomes idle and later codec accesses are answered with SLVERR.
+
+At job start the ring, the tile index and the header cache are emptied, the
+windows start at row 0 and the bitmap is cleared.
+
+The interrupt is ``|(IRQ_STATUS & IRQ_MASK)``.

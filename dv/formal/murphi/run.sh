@@ -1,0 +1,23 @@
+#!/bin/bash
+# Model-check the Murphi models with rumur
+set -euo pipefail
+here=$(cd "$(dirname "$0")" && pwd)
+out=${BUILD:-build}/murphi
+mkdir -p "$out"
+status=0
+# The pipeline model has a free-running clock rule, so stranding is checked by
+# its invariants rather than by stuttering detection.
+declare -A deadlock=([read_protocol]=stuttering [lookup_pipeline]=stuck)
+for model in read_protocol lookup_pipeline; do
+  rumur --deadlock-detection "${deadlock[$model]}" --output "$out/$model.c" "$here/$model.m"
+  cc -O2 -mcx16 -o "$out/$model" "$out/$model.c" -lpthread
+  if timeout 300 "$out/$model" > "$out/$model.log" 2>&1; then
+    tail -n 4 "$out/$model.log"
+    echo "model $model: PASS"
+  else
+    tail -n 40 "$out/$model.log"
+    echo "model $model: FAIL"
+    status=1
+  fi
+done
+exit $status

@@ -1,0 +1,20 @@
+// Asynchronous assert, synchronous release reset synchronizer
+
+module bdn_reset_sync #(
+    parameter int unsigned STAGES = 2
+) (
+    input  logic clk,
+    input  logic rst_n_in,
+    output logic rst_n_out
+);
+
+  logic [STAGES-1:0] sync_q;
+
+  always_ff @(posedge clk or negedge rst_n_in) begin
+    if (!rst_n_in) sync_q <= '0;
+    else sync_q <= {sync_q[STAGES-2:0], 1'b1};
+  end
+
+  assign rst_n_out = sync_q[STAGES-1];
+
+endmodule
