@@ -1,0 +1,1 @@
+"""Reference model of the Bandon-FBC tile format and DRAM layout."""
