@@ -307,14 +307,12 @@ package bdn_pkg;
   endfunction
 
   function automatic logic header_parity(input tile_header_t header);
-    return ^header[14:0];
+    return ^(header & 16'h7fff);
   endfunction
 
   // Sector count of a record of the given mode and bit length
   function automatic logic [SECTORS_W-1:0] record_sectors(input logic [10:0] bits);
-    logic [10:0] rounded;
-    rounded = bits + 11'd255;
-    return SECTORS_W'(rounded[10:8]);
+    return SECTORS_W'((bits + 11'd255) >> 8);
   endfunction
 
   // SECDED 137/128: Hamming over 136 positions plus overall parity
@@ -341,8 +339,8 @@ package bdn_pkg;
   endfunction
 
   typedef struct packed {
-    logic              single;
-    logic              double;
+    logic              corrected;
+    logic              uncorrectable;
     logic [WORD_W-1:0] data;
   } secded_result_t;
 
@@ -358,19 +356,19 @@ package bdn_pkg;
       if (code[p-1]) syndrome = syndrome ^ 8'(p);
     end
     overall = ^code_in;
-    result.single = 1'b0;
-    result.double = 1'b0;
+    result.corrected = 1'b0;
+    result.uncorrectable = 1'b0;
     if (syndrome != 8'd0 && overall) begin
       if (syndrome <= 8'd136) begin
-        result.single = 1'b1;
+        result.corrected = 1'b1;
         code[syndrome-1] = ~code[syndrome-1];
       end else begin
-        result.double = 1'b1;
+        result.uncorrectable = 1'b1;
       end
     end else if (syndrome == 8'd0 && overall) begin
-      result.single = 1'b1;
+      result.corrected = 1'b1;
     end else if (syndrome != 8'd0) begin
-      result.double = 1'b1;
+      result.uncorrectable = 1'b1;
     end
     d = 0;
     result.data = '0;
