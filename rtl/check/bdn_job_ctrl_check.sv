@@ -1,0 +1,101 @@
+// Assertions on job control, bound into every bdn_job_ctrl
+
+// Assertions sample rst_n through disable iff, which is not a flop
+/* verilator lint_off SYNCASYNCNET */
+
+module bdn_job_ctrl_check
+  import bdn_pkg::*;
+(
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          psel,
+    input logic                          penable,
+    input logic                          pready,
+    input logic                          pslverr,
+    input logic                          irq,
+    input job_desc_t                     job_desc,
+    input logic                          job_active,
+    input logic                          job_start,
+    input logic                          job_apt_accept,
+    input logic                          job_apt_hold,
+    input logic                          job_drain,
+    input logic                          job_abort,
+    input logic      [3+DECOMPRESSORS:0] fault_valid,
+    input logic      [3+DECOMPRESSORS:0] fault_ready,
+    input logic      [              3:0] irq_status,
+    input logic      [              3:0] irq_mask,
+    input logic                          bitmap_sweeping,
+    input logic      [             15:0] bitmap_count,
+    input logic      [             17:0] bitmap_total,
+    input logic                          bitmap_full
+);
+
+  // APB
+  a_pready_reset :
+  assert property (@(posedge clk) !rst_n |-> !pready);
+  a_pready :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> pready);
+  a_pslverr_access :
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> psel && penable);
+
+  // Interrupt
+  a_irq :
+  assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status & irq_mask));
+
+  // Job state
+  a_start_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) job_start |=> !job_start);
+  a_start_active :
+  assert property (@(posedge clk) disable iff (!rst_n) job_start |-> job_active);
+  a_desc_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) job_active && !job_start |-> $stable(
+      job_desc
+  ));
+  a_accept_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !(job_apt_accept && job_apt_hold));
+  a_accept_active :
+  assert property (@(posedge clk) disable iff (!rst_n) job_apt_accept |-> job_active && !job_abort);
+  a_drain_active :
+  assert property (@(posedge clk) disable iff (!rst_n) job_drain |-> job_active);
+  a_sweep_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   job_active && !job_abort && bitmap_sweeping |-> job_apt_hold);
+
+  // Bitmap never counts past the frame
+  a_count_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   job_active && !bitmap_sweeping && !job_start |-> 18'(bitmap_count) <= bitmap_total ||
+      bitmap_full);
+
+  // Fault log takes one record per cycle
+  a_one_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fault_ready));
+  a_grant_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (fault_ready & ~fault_valid) == '0);
+
+endmodule
+
+bind bdn_job_ctrl bdn_job_ctrl_check u_job_ctrl_check (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .psel           (psel),
+    .penable        (penable),
+    .pready         (pready),
+    .pslverr        (pslverr),
+    .irq            (irq),
+    .job_desc       (job_desc),
+    .job_active     (job_active),
+    .job_start      (job_start),
+    .job_apt_accept (job_apt_accept),
+    .job_apt_hold   (job_apt_hold),
+    .job_drain      (job_drain),
+    .job_abort      (job_abort),
+    .fault_valid    (fault_valid),
+    .fault_ready    (fault_ready),
+    .irq_status     (u_regs.irq_status_q),
+    .irq_mask       (u_regs.irq_mask_q),
+    .bitmap_sweeping(bitmap_sweeping),
+    .bitmap_count   (u_bitmap.count_q),
+    .bitmap_total   (u_bitmap.total_q),
+    .bitmap_full    (bitmap_full)
+);
