@@ -37,7 +37,7 @@ run_one() {
   elif is_known "$name"; then
     verdict="PASS (listed as a known failure)"
   fi
-  grep -E '^(RESULT|MEASURE)' "$log" | sed "s/^/  $name: /"
+  grep -E '^(RESULT|MEASURE|pass|FAIL)' "$log" | sed "s/^/  $name: /"
   summary+=("$(printf '%-28s %-34s %4ds' "$name" "$verdict" "$took")")
 }
 

@@ -2,7 +2,7 @@
 # Build and run the ring smoke bench, exit nonzero on any failure
 set -e
 root=$(cd "$(dirname "$0")/../../.." && pwd)
-build="$root/build/ring"
+build="$(cd "$root" && mkdir -p "${BUILD:-build}" && cd "${BUILD:-build}" && pwd)/ring"
 mkdir -p "$build"
 export TMPDIR=/tmp
 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
@@ -18,7 +18,7 @@ verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   "$root/rtl/check/bdn_ring_check.sv" \
   "$root/dv/unit/ring/tb_ring.sv" > "$build/build.log" 2>&1 || {
   cat "$build/build.log"
-  exit 1
+  exit 3
 }
 "$build/obj/Vtb_ring" | tee "$build/run.log"
 grep -q '^PASS' "$build/run.log"
