@@ -1,0 +1,1009 @@
+// Directed smoke bench of bdn_fetch with behavioral ring, header manager,
+// DRAM and decompressor models
+
+`timescale 1ns / 1ps
+
+module bdn_fetch_tb;
+  import bdn_pkg::*;
+
+  localparam int WIDTH = 8;
+  localparam int HEIGHT = 16;
+  localparam int TIMEOUT = 1500;
+  localparam logic [TAG_W-1:0] REF_TAG = 8'h5a;
+
+  typedef struct {
+    logic [ID_BITS-1:0] id;
+    logic [DRAM_ADDR_W-1:0] addr;
+    int len;
+    int sent;
+    longint due;
+    bit error;
+    bit late;
+  } response_t;
+
+  localparam int ID_BITS = DRAM_ID_W;
+
+  typedef struct {
+    dispatch_t dispatch;
+    int words;
+    logic [WORD_W-1:0] data[MAX_WORDS];
+  } load_t;
+
+  typedef struct {
+    logic plane;
+    logic [ROW_W-1:0] row;
+    logic [COL_W-1:0] col;
+    index_result_t result;
+    longint due;
+  } index_read_t;
+
+  typedef struct {
+    load_request_t request;
+    int quad;
+    longint due;
+  } ring_load_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint cycle = 0;
+  int seed;
+  int request_rate;
+  int luma_sectors;
+  int errors = 0;
+
+  always #1 clk = !clk;
+
+  // DUT ports
+  job_desc_t job_desc;
+  logic job_active;
+  logic job_start;
+  logic job_drain;
+  logic job_abort;
+  logic apt_fch_valid;
+  tile_pos_t apt_fch_pos;
+  logic fch_apt_ready;
+  logic fch_apt_route_valid;
+  logic fch_apt_route_dcp;
+  logic fch_hdr_beat_valid;
+  header_beat_t fch_hdr_beat;
+  logic fch_hdr_lookup_valid;
+  tile_pos_t fch_hdr_lookup_pos;
+  logic hdr_fch_lookup_valid;
+  header_lookup_t hdr_fch_lookup;
+  logic fch_rng_index_rd_valid;
+  tile_pos_t fch_rng_index_rd_pos;
+  logic fch_rng_index_rd_demand;
+  logic rng_fch_index_rd_valid;
+  index_result_t rng_fch_index_rd_result;
+  logic fch_rng_index_wr_valid;
+  tile_pos_t fch_rng_index_wr_pos;
+  index_entry_t fch_rng_index_wr_entry;
+  logic fch_rng_index_wr_walk;
+  logic [1:0][ROW_W-1:0] rng_fch_window_first;
+  logic [1:0][ROW_W-1:0] rng_fch_tail_row;
+  logic fch_rng_alloc_valid;
+  logic fch_rng_alloc_plane;
+  logic [ROW_W-1:0] fch_rng_alloc_row;
+  logic [SECTORS_W-1:0] fch_rng_alloc_sectors;
+  logic rng_fch_alloc_ready;
+  logic [SECTOR_W-1:0] rng_fch_alloc_sector;
+  logic fch_rng_free_valid;
+  logic fch_rng_free_plane;
+  logic [ROW_W-1:0] fch_rng_free_upto;
+  logic rng_fch_free_ready;
+  logic fch_rng_fill_valid;
+  fill_word_t fch_rng_fill_word;
+  logic rng_fch_fill_ready;
+  logic fch_rng_load_valid;
+  load_request_t fch_rng_load_request;
+  logic rng_fch_load_ready;
+  logic [DECOMPRESSORS-1:0] rng_dcp_word_valid;
+  load_word_t [DECOMPRESSORS-1:0] rng_dcp_word;
+  logic [DECOMPRESSORS-1:0] fch_dcp_valid;
+  dispatch_t [DECOMPRESSORS-1:0] fch_dcp_dispatch;
+  logic [DECOMPRESSORS-1:0] dcp_fch_ready;
+  logic [DECOMPRESSORS-1:0] fch_dcp_word_valid;
+  load_word_t [DECOMPRESSORS-1:0] fch_dcp_word;
+  logic [DECOMPRESSORS-1:0] dcp_fch_load_done;
+  logic [DECOMPRESSORS-1:0] dcp_fch_mark_valid;
+  tile_pos_t [DECOMPRESSORS-1:0] dcp_fch_mark_pos;
+  fault_cause_e [DECOMPRESSORS-1:0] dcp_fch_mark_cause;
+  logic [DRAM_ID_W-1:0] m_axi_arid;
+  logic [DRAM_ADDR_W-1:0] m_axi_araddr;
+  logic [7:0] m_axi_arlen;
+  logic [2:0] m_axi_arsize;
+  logic [1:0] m_axi_arburst;
+  logic m_axi_arvalid;
+  logic m_axi_arready;
+  logic [DRAM_ID_W-1:0] m_axi_rid;
+  logic [AXI_DATA_W-1:0] m_axi_rdata;
+  logic [1:0] m_axi_rresp;
+  logic m_axi_rlast;
+  logic m_axi_rvalid;
+  logic m_axi_rready;
+  logic fch_job_fault_valid;
+  fault_record_t fch_job_fault;
+  logic job_fch_fault_ready;
+  logic fch_job_stale;
+  logic fch_job_idle;
+
+  bdn_fetch u_dut (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .job_desc               (job_desc),
+      .job_active             (job_active),
+      .job_start              (job_start),
+      .job_drain              (job_drain),
+      .job_abort              (job_abort),
+      .apt_fch_valid          (apt_fch_valid),
+      .apt_fch_pos            (apt_fch_pos),
+      .fch_apt_ready          (fch_apt_ready),
+      .fch_apt_route_valid    (fch_apt_route_valid),
+      .fch_apt_route_dcp      (fch_apt_route_dcp),
+      .fch_hdr_beat_valid     (fch_hdr_beat_valid),
+      .fch_hdr_beat           (fch_hdr_beat),
+      .fch_hdr_lookup_valid   (fch_hdr_lookup_valid),
+      .fch_hdr_lookup_pos     (fch_hdr_lookup_pos),
+      .hdr_fch_lookup_valid   (hdr_fch_lookup_valid),
+      .hdr_fch_lookup         (hdr_fch_lookup),
+      .fch_rng_index_rd_valid (fch_rng_index_rd_valid),
+      .fch_rng_index_rd_pos   (fch_rng_index_rd_pos),
+      .fch_rng_index_rd_demand(fch_rng_index_rd_demand),
+      .rng_fch_index_rd_valid (rng_fch_index_rd_valid),
+      .rng_fch_index_rd_result(rng_fch_index_rd_result),
+      .fch_rng_index_wr_valid (fch_rng_index_wr_valid),
+      .fch_rng_index_wr_pos   (fch_rng_index_wr_pos),
+      .fch_rng_index_wr_entry (fch_rng_index_wr_entry),
+      .fch_rng_index_wr_walk  (fch_rng_index_wr_walk),
+      .rng_fch_window_first   (rng_fch_window_first),
+      .rng_fch_tail_row       (rng_fch_tail_row),
+      .fch_rng_alloc_valid    (fch_rng_alloc_valid),
+      .fch_rng_alloc_plane    (fch_rng_alloc_plane),
+      .fch_rng_alloc_row      (fch_rng_alloc_row),
+      .fch_rng_alloc_sectors  (fch_rng_alloc_sectors),
+      .rng_fch_alloc_ready    (rng_fch_alloc_ready),
+      .rng_fch_alloc_sector   (rng_fch_alloc_sector),
+      .fch_rng_free_valid     (fch_rng_free_valid),
+      .fch_rng_free_plane     (fch_rng_free_plane),
+      .fch_rng_free_upto      (fch_rng_free_upto),
+      .rng_fch_free_ready     (rng_fch_free_ready),
+      .fch_rng_fill_valid     (fch_rng_fill_valid),
+      .fch_rng_fill_word      (fch_rng_fill_word),
+      .rng_fch_fill_ready     (rng_fch_fill_ready),
+      .fch_rng_load_valid     (fch_rng_load_valid),
+      .fch_rng_load_request   (fch_rng_load_request),
+      .rng_fch_load_ready     (rng_fch_load_ready),
+      .fch_dcp_valid          (fch_dcp_valid),
+      .fch_dcp_dispatch       (fch_dcp_dispatch),
+      .dcp_fch_ready          (dcp_fch_ready),
+      .fch_dcp_word_valid     (fch_dcp_word_valid),
+      .fch_dcp_word           (fch_dcp_word),
+      .dcp_fch_load_done      (dcp_fch_load_done),
+      .dcp_fch_mark_valid     (dcp_fch_mark_valid),
+      .dcp_fch_mark_pos       (dcp_fch_mark_pos),
+      .dcp_fch_mark_cause     (dcp_fch_mark_cause),
+      .m_axi_arid             (m_axi_arid),
+      .m_axi_araddr           (m_axi_araddr),
+      .m_axi_arlen            (m_axi_arlen),
+      .m_axi_arsize           (m_axi_arsize),
+      .m_axi_arburst          (m_axi_arburst),
+      .m_axi_arvalid          (m_axi_arvalid),
+      .m_axi_arready          (m_axi_arready),
+      .m_axi_rid              (m_axi_rid),
+      .m_axi_rdata            (m_axi_rdata),
+      .m_axi_rresp            (m_axi_rresp),
+      .m_axi_rlast            (m_axi_rlast),
+      .m_axi_rvalid           (m_axi_rvalid),
+      .m_axi_rready           (m_axi_rready),
+      .fch_job_fault_valid    (fch_job_fault_valid),
+      .fch_job_fault          (fch_job_fault),
+      .job_fch_fault_ready    (job_fch_fault_ready),
+      .fch_job_stale          (fch_job_stale),
+      .fch_job_idle           (fch_job_idle)
+  );
+
+  function automatic int chance(int percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  function automatic void fail(string text);
+    $display("ERROR cycle %0d: %s", cycle, text);
+    errors++;
+  endfunction
+
+  // Frame content
+
+  function automatic int plane_rows(int plane);
+    return plane ? HEIGHT / 2 : HEIGHT;
+  endfunction
+
+  function automatic tile_header_t make_header(int plane, int row, int col);
+    tile_header_t header;
+    header = '0;
+    header.mode = MODE_COMPRESSED;
+    header.sectors = SECTORS_W'(1 + (plane * 7 + row * 5 + col * 3) % 6);
+    header.tag = REF_TAG;
+    if (plane == 0 && row == 2 && col == 5) header.mode = MODE_INVALID;
+    header.parity = header_parity(header);
+    return header;
+  endfunction
+
+  function automatic logic [WORD_W-1:0] record_word(int plane, int row, int col, int word);
+    return {
+      8'(plane),
+      16'(row),
+      16'(col),
+      16'(word),
+      32'h600d_0000 ^ 32'(row * 977 + col * 31),
+      40'(plane * 1_000_003 + row * 4099 + col * 257 + word * 17)
+    };
+  endfunction
+
+  // Injected faults on record and header reads
+  function automatic bit data_error(int plane, int row, int col);
+    return plane == 0 && row == 3 && col == 2;
+  endfunction
+
+  function automatic bit data_drop(int plane, int row, int col);
+    return plane == 0 && row == 5 && col == 4;
+  endfunction
+
+  function automatic bit header_error(int plane, int row);
+    return plane == 1 && row == 2;
+  endfunction
+
+  function automatic bit header_drop(int plane, int row);
+    return plane == 0 && row == 9;
+  endfunction
+
+  function automatic bit marked_tile(tile_pos_t pos);
+    return pos.plane == 0 && pos.row == 5 && pos.col == 1;
+  endfunction
+
+  function automatic fault_cause_e expected_cause(int plane, int row, int col);
+    if (header_error(plane, row) || header_drop(plane, row)) return CAUSE_HEADER_READ;
+    if (make_header(plane, row, col).mode == MODE_INVALID) return CAUSE_HEADER;
+    if (data_error(plane, row, col)) return CAUSE_READ_ERROR;
+    if (data_drop(plane, row, col)) return CAUSE_READ_TIMEOUT;
+    return CAUSE_NONE;
+  endfunction
+
+  // Job
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("rate=%d", request_rate)) request_rate = 60;
+    if (!$value$plusargs("jobs=%d", jobs)) jobs = 1;
+    if (!$value$plusargs("abort_at=%d", abort_at)) abort_at = 0;
+    void'($urandom(seed));
+    job_desc = '0;
+    job_desc.depth10 = 1'b1;
+    job_desc.width_tiles = WINDOW_W'(WIDTH);
+    job_desc.height_rows = (ROW_W + 1)'(HEIGHT);
+    job_desc.reference_tag = REF_TAG;
+    job_desc.target_tag = 8'h33;
+    job_desc.reference_header_base[0] = BASE_W'(28'h0010);
+    job_desc.reference_header_base[1] = BASE_W'(28'h0020);
+    job_desc.reference_data_base[0] = BASE_W'(28'h1000);
+    job_desc.reference_data_base[1] = BASE_W'(28'h2000);
+    job_desc.window_rows[0] = 7'd6;
+    job_desc.window_rows[1] = 7'd4;
+    job_desc.trailing_rows[0] = 7'd2;
+    job_desc.trailing_rows[1] = 7'd1;
+    if (!$value$plusargs("luma_sectors=%d", luma_sectors)) luma_sectors = 96;
+    job_desc.luma_sectors = (SECTOR_W + 1)'(luma_sectors);
+    job_desc.read_timeout = TIMEOUT_W'(TIMEOUT);
+    job_desc.write_timeout = TIMEOUT_W'(TIMEOUT);
+    job_active = 1'b0;
+    job_start = 1'b0;
+    job_drain = 1'b0;
+    job_abort = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+    job_active <= 1'b1;
+    job_start  <= 1'b1;
+    @(posedge clk);
+    job_start <= 1'b0;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if ($test$plusargs("trace") && cycle % 25 == 0) begin
+      $display(
+          "%0d prefetch walk %0d/%0d %0d/%0d header next %0d/%0d ready %0d/%0d busy %b first %0d/%0d tail %0d/%0d credit %0d",
+          cycle, u_dut.u_prefetch.walk_row_q[0], u_dut.u_prefetch.walk_col_q[0],
+          u_dut.u_prefetch.walk_row_q[1], u_dut.u_prefetch.walk_col_q[1],
+          u_dut.u_prefetch.header_next_q[0], u_dut.u_prefetch.header_next_q[1],
+          u_dut.u_prefetch.header_ready_q[0], u_dut.u_prefetch.header_ready_q[1],
+          u_dut.u_prefetch.header_done_q, first_row[0], first_row[1], tail_row[0], tail_row[1],
+          u_dut.u_prefetch.credit_q);
+    end
+  end
+
+  // Codec requests: luma then chroma in raster order, some tiles twice, and
+  // a few reads back above the window
+  tile_pos_t requests[$];
+  int request_count;
+  int request_limit = 0;
+  int jobs;
+  int abort_at;
+  int marked = 0;
+  int route_count = 0;
+  tile_pos_t routed[$];
+  int sent = 0;
+
+  initial begin
+    for (int plane = 0; plane < 2; plane++) begin
+      for (int row = 0; row < plane_rows(plane); row++) begin
+        for (int col = 0; col < WIDTH; col++) begin
+          requests.push_back('{plane: plane[0], row: ROW_W'(row), col: COL_W'(col)});
+          if ((row + col) % 7 == 3)
+            requests.push_back('{plane: plane[0], row: ROW_W'(row), col: COL_W'(col)});
+        end
+        if (plane == 0 && row == 10)
+          requests.push_back('{plane: 1'b0, row: ROW_W'(1), col: COL_W'(6)});
+        if (plane == 0 && row == 12)
+          requests.push_back('{plane: 1'b0, row: ROW_W'(3), col: COL_W'(2)});
+        if (plane == 0 && (row == 6 || row == 7))
+          requests.push_back('{plane: 1'b0, row: ROW_W'(5), col: COL_W'(1)});
+      end
+    end
+    request_count = requests.size();
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || !job_active) begin
+      apt_fch_valid <= 1'b0;
+    end else begin
+      if (apt_fch_valid && fch_apt_ready) sent++;
+      if (!apt_fch_valid || fch_apt_ready) begin
+        if (sent < request_limit && !job_abort && (sent - route_count) < 32 && chance(
+                request_rate
+            )) begin
+          apt_fch_valid <= 1'b1;
+          apt_fch_pos   <= requests[sent%request_count];
+        end else begin
+          apt_fch_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Header manager model
+  bit header_row_cached[2][HEIGHT];
+  bit header_row_failed[2][HEIGHT];
+  bit header_beat_cached[2][HEIGHT][8];
+  bit header_beat_failed[2][HEIGHT][8];
+  logic [1:0] lookup_valid_q;
+  tile_pos_t lookup_pos_q[2];
+
+  function automatic header_lookup_t lookup_header(tile_pos_t pos);
+    header_lookup_t result;
+    tile_header_t header;
+    bit cached;
+    bit failed;
+    result = '0;
+    cached = header_row_cached[pos.plane][pos.row] || header_beat_cached[pos.plane][pos.row][pos.col[5:3]];
+    failed = header_row_failed[pos.plane][pos.row] || header_beat_failed[pos.plane][pos.row][pos.col[5:3]];
+    header = make_header(pos.plane, pos.row, pos.col);
+    if (!cached) begin
+      result.status = LOOKUP_ABSENT;
+    end else if (failed) begin
+      result.status = LOOKUP_FAULTED;
+      result.cause  = CAUSE_HEADER_READ;
+    end else if (header.mode == MODE_INVALID) begin
+      result.status = LOOKUP_FAULTED;
+      result.cause  = CAUSE_HEADER;
+      result.header = header;
+    end else begin
+      result.status = LOOKUP_VALID;
+      result.header = header;
+    end
+    return result;
+  endfunction
+
+  always @(posedge clk) begin
+    if (job_start) begin
+      for (int p = 0; p < 2; p++) begin
+        for (int r = 0; r < HEIGHT; r++) begin
+          header_row_cached[p][r] = 1'b0;
+          header_row_failed[p][r] = 1'b0;
+          for (int b = 0; b < 8; b++) begin
+            header_beat_cached[p][r][b] = 1'b0;
+            header_beat_failed[p][r][b] = 1'b0;
+          end
+        end
+      end
+    end
+    if (fch_hdr_beat_valid) begin
+      if (fch_hdr_beat.miss) begin
+        header_beat_cached[fch_hdr_beat.plane][fch_hdr_beat.row][fch_hdr_beat.beat] = 1'b1;
+        header_beat_failed[fch_hdr_beat.plane][fch_hdr_beat.row][fch_hdr_beat.beat] = fch_hdr_beat.error;
+      end else begin
+        header_row_cached[fch_hdr_beat.plane][fch_hdr_beat.row] = 1'b1;
+        if (fch_hdr_beat.error) header_row_failed[fch_hdr_beat.plane][fch_hdr_beat.row] = 1'b1;
+        for (int i = 0; i < 8; i++) begin
+          if (!fch_hdr_beat.error && fch_hdr_beat.data[16*i+:16] != make_header(
+                  fch_hdr_beat.plane, fch_hdr_beat.row, 8 * fch_hdr_beat.beat + i
+              )) begin
+            fail($sformatf(
+                 "header beat data plane %0d row %0d beat %0d",
+                 fch_hdr_beat.plane,
+                 fch_hdr_beat.row,
+                 fch_hdr_beat.beat
+                 ));
+            break;
+          end
+        end
+      end
+    end
+    lookup_valid_q <= {lookup_valid_q[0], fch_hdr_lookup_valid && rst_n};
+    lookup_pos_q[0] <= fch_hdr_lookup_pos;
+    lookup_pos_q[1] <= lookup_pos_q[0];
+    hdr_fch_lookup_valid <= lookup_valid_q[0];
+    hdr_fch_lookup <= lookup_header(lookup_pos_q[0]);
+  end
+
+  // Ring model
+  index_entry_t index_table[2][HEIGHT][64];
+  int slot_row[2][64];
+  int slot_progress[2][64];
+  int first_row[2];
+  int tail_row[2];
+  int head_sector[2];
+  int used_sectors[2];
+  int row_sectors[2][HEIGHT];
+  logic [WORD_W-1:0] ring_words[int];
+  index_read_t index_reads[$];
+  ring_load_t ring_loads[$];
+
+  function automatic int region_base(int plane);
+    return plane ? int'(job_desc.luma_sectors) : 0;
+  endfunction
+
+  function automatic int region_size(int plane);
+    return plane ? 8192 - int'(job_desc.luma_sectors) : int'(job_desc.luma_sectors);
+  endfunction
+
+  function automatic int ring_word(int plane, int sector, int index);
+    int offset;
+    offset = (sector - region_base(plane)) * 2 + index;
+    if (offset >= 2 * region_size(plane)) offset -= 2 * region_size(plane);
+    return region_base(plane) * 2 + offset;
+  endfunction
+
+  function automatic int slot_of(int plane, int row);
+    return plane ? row % 32 : row % 64;
+  endfunction
+
+  always_comb begin
+    rng_fch_alloc_ready  = 1'b0;
+    rng_fch_alloc_sector = SECTOR_W'(head_sector[fch_rng_alloc_plane]);
+    if (fch_rng_alloc_valid) begin
+      rng_fch_alloc_ready = used_sectors[fch_rng_alloc_plane] + int'(fch_rng_alloc_sectors)
+          <= region_size(fch_rng_alloc_plane);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || job_start) begin
+      for (int p = 0; p < 2; p++) begin
+        first_row[p] = 0;
+        tail_row[p] = 0;
+        head_sector[p] = region_base(p);
+        used_sectors[p] = 0;
+        for (int r = 0; r < HEIGHT; r++) row_sectors[p][r] = 0;
+        for (int s = 0; s < 64; s++) begin
+          slot_row[p][s] = -1;
+          slot_progress[p][s] = 0;
+        end
+      end
+      rng_fch_index_rd_valid <= 1'b0;
+      rng_fch_free_ready <= 1'b0;
+      rng_fch_fill_ready <= 1'b0;
+      rng_fch_load_ready <= 1'b0;
+      rng_dcp_word_valid <= '0;
+    end else begin
+      if (fch_rng_index_wr_valid) begin
+        int p;
+        int r;
+        int s;
+        p = fch_rng_index_wr_pos.plane;
+        r = fch_rng_index_wr_pos.row;
+        s = slot_of(p, r);
+        if ($test$plusargs("trace"))
+          $display(
+              "%0d index write %0d/%0d/%0d walk %0d state %0d sector %0d sectors %0d",
+              cycle,
+              fch_rng_index_wr_pos.plane,
+              fch_rng_index_wr_pos.row,
+              fch_rng_index_wr_pos.col,
+              fch_rng_index_wr_walk,
+              fch_rng_index_wr_entry.state,
+              fch_rng_index_wr_entry.sector,
+              fch_rng_index_wr_entry.header.sectors
+          );
+        if (fch_rng_index_wr_walk) begin
+          if (fch_rng_index_wr_pos.col == 0) slot_row[p][s] = r;
+          else if (slot_row[p][s] != r)
+            fail($sformatf("walk write to slot of row %0d for row %0d", slot_row[p][s], r));
+          slot_progress[p][s] = int'(fch_rng_index_wr_pos.col) + 1;
+          if (r < tail_row[p]) fail($sformatf("walk write to retired row %0d", r));
+        end
+        index_table[p][r][fch_rng_index_wr_pos.col] = fch_rng_index_wr_entry;
+      end
+
+      // Index results, built at delivery so earlier writes are seen
+      rng_fch_index_rd_valid <= 1'b0;
+      if (index_reads.size() != 0 && index_reads[0].due == cycle) begin
+        index_read_t read;
+        index_result_t result;
+        int slot;
+        read = index_reads.pop_front();
+        slot = slot_of(read.plane, read.row);
+        result = read.result;
+        result.entry = index_table[read.plane][read.row][read.col];
+        if (slot_row[read.plane][slot] != int'(read.row) || int'(read.col) >= slot_progress[read.plane][slot]) begin
+          result.entry.state = ENTRY_EMPTY;
+        end
+        rng_fch_index_rd_valid  <= 1'b1;
+        rng_fch_index_rd_result <= result;
+      end
+
+      if (fch_rng_index_rd_valid) begin
+        index_read_t read;
+        index_result_t result;
+        int p;
+        int r;
+        p = fch_rng_index_rd_pos.plane;
+        r = fch_rng_index_rd_pos.row;
+        result = '0;
+        result.in_window = r >= first_row[p] && r < first_row[p] + int'(job_desc.window_rows[p]);
+        if (!fch_rng_index_rd_demand) fail("index read without demand");
+        if (result.in_window && r >= first_row[p] + int'(job_desc.trailing_rows[p])) begin
+          first_row[p] = r - int'(job_desc.trailing_rows[p]);
+          result.advance = 1'b1;
+          result.retire_upto = ROW_W'(first_row[p] - 1);
+        end
+        read = '{
+            plane: fch_rng_index_rd_pos.plane,
+            row: fch_rng_index_rd_pos.row,
+            col: fch_rng_index_rd_pos.col,
+            result: result,
+            due: cycle + 1
+        };
+        index_reads.push_back(read);
+      end
+
+      if (fch_rng_alloc_valid && rng_fch_alloc_ready) begin
+        int p;
+        p = fch_rng_alloc_plane;
+        if (int'(fch_rng_alloc_row) < tail_row[p]) fail("allocation for a freed row");
+        if ($test$plusargs("trace"))
+          $display(
+              "%0d alloc plane %0d row %0d sectors %0d at %0d",
+              cycle,
+              p,
+              fch_rng_alloc_row,
+              fch_rng_alloc_sectors,
+              head_sector[p]
+          );
+        used_sectors[p] += int'(fch_rng_alloc_sectors);
+        row_sectors[p][fch_rng_alloc_row] += int'(fch_rng_alloc_sectors);
+        head_sector[p] += int'(fch_rng_alloc_sectors);
+        if (head_sector[p] >= region_base(p) + region_size(p)) head_sector[p] -= region_size(p);
+      end
+
+      if (fch_rng_free_valid && rng_fch_free_ready) begin
+        int p;
+        p = fch_rng_free_plane;
+        if (int'(fch_rng_free_upto) >= first_row[p]) fail("free inside the window");
+        while (tail_row[p] <= int'(fch_rng_free_upto)) begin
+          used_sectors[p] -= row_sectors[p][tail_row[p]];
+          row_sectors[p][tail_row[p]] = 0;
+          tail_row[p]++;
+        end
+      end
+      rng_fch_free_ready <= chance(70);
+
+      if (fch_rng_fill_valid && rng_fch_fill_ready) begin
+        ring_words[ring_word(fch_rng_fill_word.plane, fch_rng_fill_word.sector,
+                             fch_rng_fill_word.index)] = fch_rng_fill_word.data;
+        if ($test$plusargs("trace"))
+          $display(
+              "%0d fill word %0d (plane %0d sector %0d index %0d) %h",
+              cycle,
+              ring_word(
+                  fch_rng_fill_word.plane, fch_rng_fill_word.sector, fch_rng_fill_word.index
+              ),
+              fch_rng_fill_word.plane,
+              fch_rng_fill_word.sector,
+              fch_rng_fill_word.index,
+              fch_rng_fill_word.data[127:72]
+          );
+      end
+      rng_fch_fill_ready <= chance(85);
+
+      if (fch_rng_load_valid && rng_fch_load_ready) begin
+        ring_loads.push_back('{request: fch_rng_load_request, quad: 0, due: cycle + 2});
+      end
+      rng_fch_load_ready <= chance(80);
+
+      rng_dcp_word_valid <= '0;
+      if (ring_loads.size() != 0 && ring_loads[0].due <= cycle) begin
+        load_word_t word;
+        load_request_t request;
+        int quads;
+        request = ring_loads[0].request;
+        quads = (int'(request.sectors) + 1) / 2;
+        word = '0;
+        word.index = 2'(ring_loads[0].quad);
+        word.last = ring_loads[0].quad == quads - 1;
+        for (int j = 0; j < 4; j++) begin
+          int w;
+          w = ring_word(request.plane, request.sector, 4 * ring_loads[0].quad + j);
+          word.data[j] = ring_words.exists(w) ? ring_words[w] : '0;
+        end
+        rng_dcp_word_valid[request.target] <= 1'b1;
+        rng_dcp_word[request.target] <= word;
+        if (word.last) void'(ring_loads.pop_front());
+        else ring_loads[0].quad++;
+      end
+    end
+  end
+
+  assign rng_fch_window_first[0] = ROW_W'(first_row[0]);
+  assign rng_fch_window_first[1] = ROW_W'(first_row[1]);
+  assign rng_fch_tail_row[0] = ROW_W'(tail_row[0]);
+  assign rng_fch_tail_row[1] = ROW_W'(tail_row[1]);
+
+  // DRAM model
+  response_t responses[$];
+  bit presenting = 1'b0;
+  int present_index;
+  int stale_count = 0;
+  int late_count = 0;
+
+  function automatic logic [AXI_DATA_W-1:0] dram_beat(logic [DRAM_ADDR_W-1:0] addr, int beat,
+                                                      output bit error, output bit drop);
+    logic [DRAM_ADDR_W-1:0] base;
+    logic [DRAM_ADDR_W-1:0] offset;
+    logic [ AXI_DATA_W-1:0] data;
+    error = 1'b0;
+    drop  = 1'b0;
+    data  = '0;
+    for (int p = 0; p < 2; p++) begin
+      base = {job_desc.reference_header_base[p], 12'h000};
+      if (addr >= base && addr < base + 40'h1_0000) begin
+        int row;
+        int first;
+        offset = addr - base;
+        row = int'(offset[15:7]);
+        first = int'(offset[6:4]) + beat;
+        for (int i = 0; i < 8; i++) data[16*i+:16] = make_header(p, row, 8 * first + i);
+        error = header_error(p, row);
+        drop  = header_drop(p, row);
+        return data;
+      end
+      base = {job_desc.reference_data_base[p], 12'h000};
+      if (addr >= base && addr < base + 40'h80_0000) begin
+        int row;
+        int col;
+        offset = addr - base;
+        row = int'(offset[22:14]);
+        col = int'(offset[13:8]);
+        error = data_error(p, row, col);
+        drop = data_drop(p, row, col);
+        return record_word(p, row, col, int'(offset[7:4]) + beat);
+      end
+    end
+    fail($sformatf("read outside the reference surfaces: %h", addr));
+    return data;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_axi_arready <= 1'b0;
+      m_axi_rvalid  <= 1'b0;
+    end else begin
+      if (m_axi_arvalid && m_axi_arready) begin
+        response_t response;
+        bit error;
+        bit drop;
+        if (m_axi_arsize != AXI_SIZE_16 || m_axi_arburst != AXI_BURST_INCR)
+          fail("AR size or burst");
+        if ($test$plusargs("trace"))
+          $display("%0d AR id %h addr %h len %0d", cycle, m_axi_arid, m_axi_araddr, m_axi_arlen);
+        foreach (responses[i]) begin
+          if (responses[i].id == m_axi_arid)
+            fail($sformatf("AR reuses outstanding ID %h", m_axi_arid));
+        end
+        void'(dram_beat(m_axi_araddr, 0, error, drop));
+        response = '{
+            id: m_axi_arid,
+            addr: m_axi_araddr,
+            len: int'(m_axi_arlen) + 1,
+            sent: 0,
+            due: cycle + 20 + ($urandom % 60),
+            error: error,
+            late: drop
+        };
+        if (drop) begin
+          response.due = cycle + TIMEOUT + 40 + ($urandom % 40);
+          late_count++;
+        end
+        // A lost response never comes back, so its tracker leaves quarantine
+        // by the second timeout
+        if (!(drop && $test$plusargs("lost"))) responses.push_back(response);
+      end
+      m_axi_arready <= chance(80);
+
+      if (m_axi_rvalid && m_axi_rready) begin
+        presenting = 1'b0;
+        responses[present_index].sent++;
+        if (responses[present_index].sent == responses[present_index].len)
+          responses.delete(present_index);
+      end
+      if (!presenting) begin
+        int eligible[$];
+        eligible.delete();
+        foreach (responses[i]) if (responses[i].due <= cycle) eligible.push_back(i);
+        m_axi_rvalid <= 1'b0;
+        if (eligible.size() != 0 && chance(85)) begin
+          bit error;
+          bit drop;
+          present_index = eligible[$urandom%eligible.size()];
+          if ($test$plusargs("trace"))
+            $display(
+                "%0d R pick %0d of %0d id %h addr %h sent %0d",
+                cycle,
+                present_index,
+                responses.size(),
+                responses[present_index].id,
+                responses[present_index].addr,
+                responses[present_index].sent
+            );
+          presenting = 1'b1;
+          m_axi_rvalid <= 1'b1;
+          m_axi_rid <= responses[present_index].id;
+          m_axi_rdata <= dram_beat(
+              responses[present_index].addr, responses[present_index].sent, error, drop
+          );
+          m_axi_rresp <= responses[present_index].error ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+          m_axi_rlast <= responses[present_index].sent == responses[present_index].len - 1;
+        end
+      end
+    end
+  end
+
+  // Decompressor models
+  load_t loads[2][$];
+  int routed_to[$];
+  dispatch_t dispatched[$];
+  int load_count[2];
+  bit last_valid[2];
+  tile_pos_t last_pos[2];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dcp_fch_ready <= '0;
+      dcp_fch_load_done <= '0;
+      dcp_fch_mark_valid <= '0;
+    end else begin
+      dcp_fch_load_done  <= '0;
+      dcp_fch_mark_valid <= '0;
+      for (int d = 0; d < 2; d++) begin
+        if (fch_dcp_valid[d] && dcp_fch_ready[d]) begin
+          dispatch_t dispatch;
+          dispatch = fch_dcp_dispatch[d];
+          if (dispatch.shared && (!last_valid[d] || last_pos[d] != dispatch.pos))
+            fail("shared with another tile");
+          last_valid[d] = 1'b1;
+          last_pos[d]   = dispatch.pos;
+          dispatched.push_back(dispatch);
+          if ($test$plusargs("trace"))
+            $display(
+                "%0d dispatch %0d/%0d/%0d to %0d source %s cause %s shared %0d",
+                cycle,
+                dispatch.pos.plane,
+                dispatch.pos.row,
+                dispatch.pos.col,
+                d,
+                dispatch.source.name(),
+                dispatch.cause.name(),
+                dispatch.shared
+            );
+          routed_to.push_back(d);
+          if (!dispatch.shared && dispatch.source != SOURCE_CONCEAL) begin
+            load_t load;
+            load.dispatch = dispatch;
+            load.words = 0;
+            loads[d].push_back(load);
+          end
+        end
+        if (rng_dcp_word_valid[d] || fch_dcp_word_valid[d]) begin
+          load_word_t word;
+          word = rng_dcp_word_valid[d] ? rng_dcp_word[d] : fch_dcp_word[d];
+          if (rng_dcp_word_valid[d] && fch_dcp_word_valid[d]) fail("words from both sources");
+          if (loads[d].size() == 0) begin
+            fail($sformatf("decompressor %0d got a word with no load", d));
+          end else begin
+            load_t load;
+            load = loads[d][0];
+            if ((load.dispatch.source == SOURCE_RING) != rng_dcp_word_valid[d])
+              fail("word from the wrong source");
+            if (int'(word.index) * 4 != load.words) fail("quad out of order");
+            for (int j = 0; j < 4; j++) begin
+              int w;
+              w = 4 * int'(word.index) + j;
+              if (w < 2 * int'(load.dispatch.header.sectors) && word.data[j] != record_word(
+                      load.dispatch.pos.plane, load.dispatch.pos.row, load.dispatch.pos.col, w
+                  )) begin
+                fail($sformatf(
+                     "record word %0d of tile %0d/%0d/%0d from %s: got %h",
+                     w,
+                     load.dispatch.pos.plane,
+                     load.dispatch.pos.row,
+                     load.dispatch.pos.col,
+                     load.dispatch.source.name(),
+                     word.data[j][127:72]
+                     ));
+              end
+            end
+            loads[d][0].words += 4;
+            if (word.last) begin
+              if (loads[d][0].words < 2 * int'(load.dispatch.header.sectors))
+                fail("record cut short");
+              void'(loads[d].pop_front());
+              dcp_fch_load_done[d] <= 1'b1;
+              if (load.dispatch.source == SOURCE_RING && marked_tile(load.dispatch.pos)) begin
+                dcp_fch_mark_valid[d] <= 1'b1;
+                dcp_fch_mark_pos[d]   <= load.dispatch.pos;
+                dcp_fch_mark_cause[d] <= CAUSE_CRC;
+              end
+              load_count[d]++;
+            end
+          end
+        end
+        dcp_fch_ready[d] <= loads[d].size() < 2 && chance(70);
+      end
+    end
+  end
+
+  // Routes and faults
+  fault_record_t faults[$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (fch_apt_route_valid) begin
+        route_count++;
+        if (!(fch_dcp_valid[fch_apt_route_dcp] && dcp_fch_ready[fch_apt_route_dcp]))
+          fail("route without a dispatch");
+      end
+      if (fch_job_fault_valid && job_fch_fault_ready) faults.push_back(fch_job_fault);
+      if (fch_job_stale) stale_count++;
+    end
+    job_fch_fault_ready <= chance(50);
+  end
+
+  // Abort
+  initial begin
+    wait (rst_n);
+    if (abort_at > 0) begin
+      while (cycle < abort_at) @(posedge clk);
+      job_abort <= 1'b1;
+    end
+  end
+
+  // Jobs, drain and final checks
+  initial begin
+    longint limit;
+    limit = 400000;
+    wait (job_active);
+    for (int job = 0; job < jobs; job++) begin
+      if (job > 0) begin
+        job_drain <= 1'b0;
+        job_start <= 1'b1;
+        @(posedge clk);
+        job_start <= 1'b0;
+      end
+      request_limit = (job + 1) * request_count;
+      while (route_count < request_limit && !(job_abort && route_count == sent) && cycle < limit)
+      @(posedge clk);
+      job_drain <= 1'b1;
+      repeat (2) @(posedge clk);
+      while (!fch_job_idle && cycle < limit) @(posedge clk);
+      repeat (20) @(posedge clk);
+      if (!fch_job_idle) fail($sformatf("job %0d not idle after drain", job));
+      if (job_abort) break;
+    end
+    if (route_count != sent) fail($sformatf("%0d of %0d requests routed", route_count, sent));
+    if (!job_abort && route_count != jobs * request_count)
+      fail($sformatf("%0d of %0d requests routed", route_count, jobs * request_count));
+    for (int i = 0; i < dispatched.size() && !job_abort; i++) begin
+      dispatch_t dispatch;
+      fault_cause_e cause;
+      dispatch = dispatched[i];
+      cause = expected_cause(dispatch.pos.plane, dispatch.pos.row, dispatch.pos.col);
+      if (marked_tile(
+              dispatch.pos
+          ) && dispatch.source == SOURCE_CONCEAL && dispatch.cause == CAUSE_CRC) begin
+        marked++;
+        continue;
+      end
+      if (dispatch.pos != requests[i%request_count]) begin
+        fail($sformatf("dispatch %0d out of order", i));
+      end else if (!dispatch.shared) begin
+        if (cause == CAUSE_NONE && dispatch.source == SOURCE_CONCEAL) begin
+          fail($sformatf("dispatch %0d concealed with cause %s", i, dispatch.cause.name()));
+        end
+        if (cause != CAUSE_NONE && (dispatch.source != SOURCE_CONCEAL || dispatch.cause != cause)) begin
+          fail($sformatf(
+               "dispatch %0d of a faulted tile: %s %s, expected %s",
+               i,
+               dispatch.source.name(),
+               dispatch.cause.name(),
+               cause.name()
+               ));
+        end
+        if (cause == CAUSE_NONE && dispatch.header != make_header(
+                dispatch.pos.plane, dispatch.pos.row, dispatch.pos.col
+            )) begin
+          fail($sformatf("dispatch %0d header", i));
+        end
+      end
+    end
+    foreach (faults[i]) begin
+      fault_cause_e cause;
+      cause = expected_cause(faults[i].pos.plane, faults[i].pos.row, faults[i].pos.col);
+      if (faults[i].cause != cause || faults[i].tag != REF_TAG) begin
+        fail($sformatf(
+             "fault %s for tile %0d/%0d/%0d",
+             faults[i].cause.name(),
+             faults[i].pos.plane,
+             faults[i].pos.row,
+             faults[i].pos.col
+             ));
+      end
+    end
+    if (faults.size() == 0) fail("no read faults logged");
+    if (job_abort) begin
+      int concealed;
+      concealed = 0;
+      foreach (dispatched[i]) begin
+        if (dispatched[i].slverr) begin
+          concealed++;
+          if (dispatched[i].source != SOURCE_CONCEAL) fail("slverr on a loaded dispatch");
+        end
+      end
+      $display("abort: %0d dispatches concealed with slverr", concealed);
+    end else if (marked == 0 && $test$plusargs("expect_mark")) begin
+      fail("marked tile never concealed");
+    end
+    begin
+      int ring;
+      int miss;
+      int conceal;
+      int shared;
+      ring = 0;
+      miss = 0;
+      conceal = 0;
+      shared = 0;
+      foreach (dispatched[i]) begin
+        if (dispatched[i].shared) shared++;
+        else if (dispatched[i].source == SOURCE_RING) ring++;
+        else if (dispatched[i].source == SOURCE_MISS) miss++;
+        else conceal++;
+      end
+      $display(
+          "dispatches %0d: ring %0d, miss %0d, conceal %0d, shared %0d; faults %0d; stale %0d; cycles %0d",
+          dispatched.size(), ring, miss, conceal, shared, faults.size(), stale_count, cycle);
+      if (!job_abort && (ring == 0 || miss == 0 || shared == 0))
+        fail("a dispatch kind never occurred");
+    end
+    if (errors == 0) $display("PASS");
+    else $display("FAIL: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

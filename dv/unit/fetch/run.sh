@@ -1,0 +1,59 @@
+#!/usr/bin/env bash
+# Build and run the fetch engine smoke bench
+
+set -euo pipefail
+
+root=$(cd "$(dirname "$0")/../../.." && pwd)
+build=${BUILD:-$root/build}/fetch
+export TMPDIR=${TMPDIR:-/tmp}
+
+mkdir -p "$build"
+cd "$root"
+
+verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  --build-jobs 2 -Mdir "$build/obj" -o bdn_fetch_tb \
+  --top-module bdn_fetch_tb \
+  rtl/bdn_pkg.sv \
+  rtl/units/bdn_fetch_pkg.sv \
+  rtl/lib/bdn_fifo.sv \
+  rtl/lib/bdn_skid.sv \
+  rtl/lib/bdn_ram_1r1w.sv \
+  rtl/units/bdn_fetch_tracker.sv \
+  rtl/units/bdn_fetch_prefetch.sv \
+  rtl/units/bdn_fetch_lookup.sv \
+  rtl/units/bdn_fetch_dispatch.sv \
+  rtl/units/bdn_fetch_miss.sv \
+  rtl/units/bdn_fetch.sv \
+  rtl/check/bdn_fetch_check.sv \
+  dv/unit/fetch/bdn_fetch_tb.sv \
+  >"$build/build.log" 2>&1 || { tail -40 "$build/build.log"; exit 3; }
+
+sim=$build/obj/bdn_fetch_tb
+failed=0
+
+run() {
+  local name=$1
+  shift
+  if "$sim" "$@" >"$build/$name.log" 2>&1 && grep -q '^PASS' "$build/$name.log"; then
+    echo "pass  $name: $(grep -E '^(dispatches|abort)' "$build/$name.log" | tr '\n' ' ')"
+  else
+    echo "FAIL  $name (see $build/$name.log)"
+    failed=1
+  fi
+}
+
+# Codec faster than DRAM, mostly misses
+run busy_s1 +seed=1 +rate=60
+run busy_s2 +seed=2 +rate=60
+# Slow codec and a large ring, mostly hits, with a decompressor fault mark
+run hits_s3 +seed=3 +rate=5 +luma_sectors=1024 +expect_mark
+# Small luma region, prefetch waits for retirement
+run region_s4 +seed=4 +rate=10
+# Two jobs back to back
+run jobs_s5 +seed=5 +rate=20 +jobs=2
+# Dropped responses that never come back
+run lost_s7 +seed=7 +rate=20 +lost
+# Abort in the middle of the frame
+run abort_s6 +seed=6 +rate=30 +abort_at=1500
+
+exit $failed

@@ -1,0 +1,220 @@
+// Bound assertions of the fetch engine
+
+module bdn_fetch_check
+  import bdn_pkg::*;
+#(
+    parameter int unsigned REFS_W = 6
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                   m_axi_arvalid,
+    input logic                   m_axi_arready,
+    input logic [  DRAM_ID_W-1:0] m_axi_arid,
+    input logic [DRAM_ADDR_W-1:0] m_axi_araddr,
+    input logic [            7:0] m_axi_arlen,
+    input logic                   m_axi_rvalid,
+    input logic                   m_axi_rready,
+
+    input logic                              apt_fch_valid,
+    input tile_pos_t                         apt_fch_pos,
+    input logic                              fch_apt_ready,
+    input logic                              fch_apt_route_valid,
+    input logic          [DECOMPRESSORS-1:0] fch_dcp_valid,
+    input dispatch_t     [DECOMPRESSORS-1:0] fch_dcp_dispatch,
+    input logic          [DECOMPRESSORS-1:0] dcp_fch_ready,
+    input logic          [DECOMPRESSORS-1:0] dcp_fch_mark_valid,
+    input logic                              fch_rng_fill_valid,
+    input fill_word_t                        fch_rng_fill_word,
+    input logic                              rng_fch_fill_ready,
+    input logic                              fch_rng_load_valid,
+    input load_request_t                     fch_rng_load_request,
+    input logic                              rng_fch_load_ready,
+    input logic                              fch_rng_free_valid,
+    input logic                              rng_fch_free_ready,
+    input logic                              fch_job_fault_valid,
+    input fault_record_t                     fch_job_fault,
+    input logic                              job_fch_fault_ready,
+    input logic                              fch_job_idle,
+
+    // Tracker internals
+    input logic                 tracker_request_fire,
+    input logic [TRACKER_W-1:0] tracker_allocated,
+    input logic [ TRACKERS-1:0] tracker_busy,
+    input logic [ TRACKERS-1:0] tracker_quarantine,
+    input logic                 tracker_beat_end,
+    input logic [TRACKER_W-1:0] tracker_beat_id,
+    input logic                 tracker_timeout_end,
+    input logic [TRACKER_W-1:0] tracker_timeout_id,
+
+    // Miss buffer internals
+    input logic [             2:0]             miss_release_valid,
+    input logic [             2:0][MISS_W-1:0] miss_release_entry,
+    input logic [MISS_ENTRIES-1:0][REFS_W-1:0] miss_refs,
+
+    // Queues that have no back pressure
+    input logic [DECOMPRESSORS-1:0][1:0] mark_count
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  /* verilator lint_off SYNCASYNCNET */  // assertions sample the reset, flops do not
+  default disable iff (!rst_n);
+  /* verilator lint_on SYNCASYNCNET */
+
+  // Handshakes hold
+  ar_hold :
+  assert property (m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
+      m_axi_arid
+  ) && $stable(
+      m_axi_araddr
+  ) && $stable(
+      m_axi_arlen
+  ));
+  fill_hold :
+  assert property (fch_rng_fill_valid && !rng_fch_fill_ready |=> fch_rng_fill_valid && $stable(
+      fch_rng_fill_word
+  ));
+  load_hold :
+  assert property (fch_rng_load_valid && !rng_fch_load_ready |=> fch_rng_load_valid && $stable(
+      fch_rng_load_request
+  ));
+  free_hold :
+  assert property (fch_rng_free_valid && !rng_fch_free_ready |=> fch_rng_free_valid);
+  fault_hold :
+  assert property (fch_job_fault_valid && !job_fch_fault_ready |=> fch_job_fault_valid && $stable(
+      fch_job_fault
+  ));
+
+  for (genvar d = 0; d < DECOMPRESSORS; d++) begin : g_dispatch
+    dispatch_hold :
+    assert property (fch_dcp_valid[d] && !dcp_fch_ready[d] |=> fch_dcp_valid[d] && $stable(
+        fch_dcp_dispatch[d]
+    ));
+    mark_room :
+    assert property (dcp_fch_mark_valid[d] |-> mark_count[d] != 2'd2);
+  end
+
+  one_dispatch :
+  assert property ($onehot0(fch_dcp_valid));
+  route_at_handshake :
+  assert property (fch_apt_route_valid == ((fch_dcp_valid & dcp_fch_ready) != '0));
+
+  // Quiet in reset
+  reset_quiet :
+  assert property (disable iff (1'b0) !rst_n |-> !m_axi_arvalid && !m_axi_rready && !fch_apt_ready
+      && (fch_dcp_valid == '0) && !fch_rng_fill_valid && !fch_rng_load_valid
+      && !fch_rng_free_valid && !fch_job_fault_valid);
+
+  // Burst lengths: a header row, a header beat or a record
+  ar_length :
+  assert property (m_axi_arvalid |-> m_axi_arlen == 8'd7 || m_axi_arlen == 8'd0
+      || (m_axi_arlen[0] && m_axi_arlen <= 8'd11));
+
+  // Trackers: allocated only when free, each read ends exactly once
+  logic [TRACKERS-1:0] open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q <= '0;
+    end else begin
+      if (tracker_beat_end) open_q[tracker_beat_id] <= 1'b0;
+      if (tracker_timeout_end) open_q[tracker_timeout_id] <= 1'b0;
+      if (tracker_request_fire) open_q[tracker_allocated] <= 1'b1;
+    end
+  end
+
+  tracker_free_on_issue :
+  assert property (tracker_request_fire |-> !tracker_busy[tracker_allocated]
+      && !tracker_quarantine[tracker_allocated] && !open_q[tracker_allocated]);
+  tracker_end_once :
+  assert property (tracker_beat_end |-> open_q[tracker_beat_id]);
+  tracker_timeout_once :
+  assert property (tracker_timeout_end |-> open_q[tracker_timeout_id]);
+  tracker_single_end :
+  assert property (!(tracker_beat_end && tracker_timeout_end
+      && tracker_beat_id == tracker_timeout_id));
+  tracker_open_busy :
+  assert property (open_q == tracker_busy);
+
+  // Miss entries are never released more often than they were shared
+  for (genvar e = 0; e < MISS_ENTRIES; e++) begin : g_miss
+    logic [1:0] releases;
+    always_comb begin
+      releases = '0;
+      for (int r = 0; r < 3; r++) begin
+        if (miss_release_valid[r] && miss_release_entry[r] == MISS_W'(e))
+          releases = releases + 1'b1;
+      end
+    end
+    miss_release_counted :
+    assert property (REFS_W'(releases) <= miss_refs[e]);
+  end
+
+  // Dispatch order follows request order
+  tile_pos_t order_q[$];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_q.delete();
+    end else begin
+      for (int d = 0; d < DECOMPRESSORS; d++) begin
+        if (fch_dcp_valid[d] && dcp_fch_ready[d]) begin
+          dispatch_order : assert (order_q.size() != 0 && order_q[0] == fch_dcp_dispatch[d].pos);
+          if (order_q.size() != 0) void'(order_q.pop_front());
+        end
+      end
+      if (apt_fch_valid && fch_apt_ready) order_q.push_back(apt_fch_pos);
+    end
+  end
+
+  idle_empty :
+  assert property (fch_job_idle |-> order_q.size() == 0);
+
+  wire unused_ok = m_axi_rvalid ^ m_axi_rready;
+
+endmodule
+
+bind bdn_fetch bdn_fetch_check u_fetch_check (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .m_axi_arvalid       (m_axi_arvalid),
+    .m_axi_arready       (m_axi_arready),
+    .m_axi_arid          (m_axi_arid),
+    .m_axi_araddr        (m_axi_araddr),
+    .m_axi_arlen         (m_axi_arlen),
+    .m_axi_rvalid        (m_axi_rvalid),
+    .m_axi_rready        (m_axi_rready),
+    .apt_fch_valid       (apt_fch_valid),
+    .apt_fch_pos         (apt_fch_pos),
+    .fch_apt_ready       (fch_apt_ready),
+    .fch_apt_route_valid (fch_apt_route_valid),
+    .fch_dcp_valid       (fch_dcp_valid),
+    .fch_dcp_dispatch    (fch_dcp_dispatch),
+    .dcp_fch_ready       (dcp_fch_ready),
+    .dcp_fch_mark_valid  (dcp_fch_mark_valid),
+    .fch_rng_fill_valid  (fch_rng_fill_valid),
+    .fch_rng_fill_word   (fch_rng_fill_word),
+    .rng_fch_fill_ready  (rng_fch_fill_ready),
+    .fch_rng_load_valid  (fch_rng_load_valid),
+    .fch_rng_load_request(fch_rng_load_request),
+    .rng_fch_load_ready  (rng_fch_load_ready),
+    .fch_rng_free_valid  (fch_rng_free_valid),
+    .rng_fch_free_ready  (rng_fch_free_ready),
+    .fch_job_fault_valid (fch_job_fault_valid),
+    .fch_job_fault       (fch_job_fault),
+    .job_fch_fault_ready (job_fch_fault_ready),
+    .fch_job_idle        (fch_job_idle),
+    .tracker_request_fire(u_tracker.request_fire),
+    .tracker_allocated   (u_tracker.free_tracker),
+    .tracker_busy        (u_tracker.busy_q),
+    .tracker_quarantine  (u_tracker.quarantine_q),
+    .tracker_beat_end    (u_tracker.r_take && u_tracker.r_last),
+    .tracker_beat_id     (u_tracker.r_tracker),
+    .tracker_timeout_end (u_tracker.timeout_end),
+    .tracker_timeout_id  (u_tracker.timeout_tracker),
+    .miss_release_valid  (u_miss.miss_release_valid),
+    .miss_release_entry  (u_miss.miss_release_entry),
+    .miss_refs           (u_miss.refs_q),
+    .mark_count          (mark_count)
+);

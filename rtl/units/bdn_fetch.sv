@@ -1,0 +1,446 @@
+// Prefetch and miss engine. It owns the DRAM read channel, prefetches both
+// reference windows into the ring, looks up every codec tile request, serves
+// misses from its own buffer and dispatches requests in order to the two
+// decompressors. This level shares the header lookup and index write ports
+// and keeps its own copy of the ring's row slot tags for fault marks.
+
+module bdn_fetch
+  import bdn_pkg::*;
+  import bdn_fetch_pkg::*;
+(
+    input logic      clk,
+    input logic      rst_n,
+    input job_desc_t job_desc,
+    input logic      job_active,
+    input logic      job_start,
+    input logic      job_drain,
+    input logic      job_abort,
+
+    // Codec tile requests
+    input  logic      apt_fch_valid,
+    input  tile_pos_t apt_fch_pos,
+    output logic      fch_apt_ready,
+    output logic      fch_apt_route_valid,
+    output logic      fch_apt_route_dcp,
+
+    // Header manager
+    output logic           fch_hdr_beat_valid,
+    output header_beat_t   fch_hdr_beat,
+    output logic           fch_hdr_lookup_valid,
+    output tile_pos_t      fch_hdr_lookup_pos,
+    input  logic           hdr_fch_lookup_valid,
+    input  header_lookup_t hdr_fch_lookup,
+
+    // Ring
+    output logic                                     fch_rng_index_rd_valid,
+    output tile_pos_t                                fch_rng_index_rd_pos,
+    output logic                                     fch_rng_index_rd_demand,
+    input  logic                                     rng_fch_index_rd_valid,
+    input  index_result_t                            rng_fch_index_rd_result,
+    output logic                                     fch_rng_index_wr_valid,
+    output tile_pos_t                                fch_rng_index_wr_pos,
+    output index_entry_t                             fch_rng_index_wr_entry,
+    output logic                                     fch_rng_index_wr_walk,
+    input  logic          [          1:0][ROW_W-1:0] rng_fch_window_first,
+    input  logic          [          1:0][ROW_W-1:0] rng_fch_tail_row,
+    output logic                                     fch_rng_alloc_valid,
+    output logic                                     fch_rng_alloc_plane,
+    output logic          [    ROW_W-1:0]            fch_rng_alloc_row,
+    output logic          [SECTORS_W-1:0]            fch_rng_alloc_sectors,
+    input  logic                                     rng_fch_alloc_ready,
+    input  logic          [ SECTOR_W-1:0]            rng_fch_alloc_sector,
+    output logic                                     fch_rng_free_valid,
+    output logic                                     fch_rng_free_plane,
+    output logic          [    ROW_W-1:0]            fch_rng_free_upto,
+    input  logic                                     rng_fch_free_ready,
+    output logic                                     fch_rng_fill_valid,
+    output fill_word_t                               fch_rng_fill_word,
+    input  logic                                     rng_fch_fill_ready,
+    output logic                                     fch_rng_load_valid,
+    output load_request_t                            fch_rng_load_request,
+    input  logic                                     rng_fch_load_ready,
+
+    // Decompressors
+    output logic         [DECOMPRESSORS-1:0] fch_dcp_valid,
+    output dispatch_t    [DECOMPRESSORS-1:0] fch_dcp_dispatch,
+    input  logic         [DECOMPRESSORS-1:0] dcp_fch_ready,
+    output logic         [DECOMPRESSORS-1:0] fch_dcp_word_valid,
+    output load_word_t   [DECOMPRESSORS-1:0] fch_dcp_word,
+    input  logic         [DECOMPRESSORS-1:0] dcp_fch_load_done,
+    input  logic         [DECOMPRESSORS-1:0] dcp_fch_mark_valid,
+    input  tile_pos_t    [DECOMPRESSORS-1:0] dcp_fch_mark_pos,
+    input  fault_cause_e [DECOMPRESSORS-1:0] dcp_fch_mark_cause,
+
+    // DRAM read channel
+    output logic [  DRAM_ID_W-1:0] m_axi_arid,
+    output logic [DRAM_ADDR_W-1:0] m_axi_araddr,
+    output logic [            7:0] m_axi_arlen,
+    output logic [            2:0] m_axi_arsize,
+    output logic [            1:0] m_axi_arburst,
+    output logic                   m_axi_arvalid,
+    input  logic                   m_axi_arready,
+    input  logic [  DRAM_ID_W-1:0] m_axi_rid,
+    input  logic [ AXI_DATA_W-1:0] m_axi_rdata,
+    input  logic [            1:0] m_axi_rresp,
+    input  logic                   m_axi_rlast,
+    input  logic                   m_axi_rvalid,
+    output logic                   m_axi_rready,
+
+    // Faults, counters and idle
+    output logic          fch_job_fault_valid,
+    output fault_record_t fch_job_fault,
+    input  logic          job_fch_fault_ready,
+    output logic          fch_job_stale,
+    output logic          fch_job_idle
+);
+
+  localparam int unsigned MARK_W = $bits(tile_pos_t) + $bits(fault_cause_e);
+
+  // Reads
+  logic prefetch_tracker_valid;
+  read_request_t prefetch_tracker_request;
+  logic tracker_prefetch_ready;
+  logic miss_tracker_valid;
+  read_request_t miss_tracker_request;
+  logic tracker_miss_ready;
+  logic tracker_event_fire;
+  read_event_t tracker_event;
+
+  // Header lookups
+  logic prefetch_lookup_valid;
+  tile_pos_t prefetch_lookup_pos;
+  logic miss_lookup_valid;
+  tile_pos_t miss_lookup_pos;
+
+  // Index writes
+  logic prefetch_index_valid;
+  tile_pos_t prefetch_index_pos;
+  index_entry_t prefetch_index_entry;
+  logic prefetch_index_ready;
+  logic fill_end;
+  logic fill_done_valid_q;
+  fill_done_t fill_done_q;
+
+  // Dispatch queue
+  logic [QUEUE_W:0] queue_count;
+  logic lookup_queue_valid;
+  queue_entry_t lookup_queue_entry;
+  logic miss_request_valid;
+  logic [QUEUE_W-1:0] miss_request_slot;
+  tile_pos_t miss_request_pos;
+  logic miss_assign_valid;
+  logic [QUEUE_W-1:0] miss_assign_slot;
+  logic [MISS_W-1:0] miss_assign_entry;
+  logic miss_assign_none;
+  logic [MISS_W-1:0] miss_query_entry;
+  miss_status_t miss_query_status;
+  logic [2:0] miss_release_valid;
+  logic [2:0][MISS_W-1:0] miss_release_entry;
+  logic miss_stream_valid;
+  logic miss_stream_target;
+  stream_request_t miss_stream_request;
+  logic [DECOMPRESSORS-1:0] miss_stream_room;
+
+  // Retirement
+  logic retire_plane;
+  logic [ROW_W-1:0] retire_upto;
+  logic tracker_retire_busy;
+  logic prefetch_retire_busy;
+
+  // Fault marks
+  logic [DECOMPRESSORS-1:0] mark_valid;
+  logic [DECOMPRESSORS-1:0][MARK_W-1:0] mark_data;
+  logic [DECOMPRESSORS-1:0] mark_pop;
+  logic [DECOMPRESSORS-1:0][1:0] mark_count;
+  tile_pos_t mark_pos;
+  fault_cause_e mark_cause;
+  logic mark_pick;
+  logic mark_any;
+  logic mark_owned;
+  logic [SLOT_W-1:0] mark_slot;
+  logic [ROW_SLOTS-1:0] slot_valid_q;
+  logic [ROW_SLOTS-1:0][ROW_W-1:0] slot_row_q;
+  logic [SLOT_W-1:0] walk_slot;
+
+  logic tracker_idle;
+  logic prefetch_idle;
+  logic lookup_idle;
+  logic dispatch_idle;
+  logic miss_idle;
+
+  bdn_fetch_tracker u_tracker (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .job_desc                (job_desc),
+      .prefetch_tracker_valid  (prefetch_tracker_valid),
+      .prefetch_tracker_request(prefetch_tracker_request),
+      .tracker_prefetch_ready  (tracker_prefetch_ready),
+      .miss_tracker_valid      (miss_tracker_valid),
+      .miss_tracker_request    (miss_tracker_request),
+      .tracker_miss_ready      (tracker_miss_ready),
+      .m_axi_arid              (m_axi_arid),
+      .m_axi_araddr            (m_axi_araddr),
+      .m_axi_arlen             (m_axi_arlen),
+      .m_axi_arsize            (m_axi_arsize),
+      .m_axi_arburst           (m_axi_arburst),
+      .m_axi_arvalid           (m_axi_arvalid),
+      .m_axi_arready           (m_axi_arready),
+      .m_axi_rid               (m_axi_rid),
+      .m_axi_rdata             (m_axi_rdata),
+      .m_axi_rresp             (m_axi_rresp),
+      .m_axi_rlast             (m_axi_rlast),
+      .m_axi_rvalid            (m_axi_rvalid),
+      .m_axi_rready            (m_axi_rready),
+      .tracker_event_fire      (tracker_event_fire),
+      .tracker_event           (tracker_event),
+      .fch_hdr_beat_valid      (fch_hdr_beat_valid),
+      .fch_hdr_beat            (fch_hdr_beat),
+      .fch_rng_fill_valid      (fch_rng_fill_valid),
+      .fch_rng_fill_word       (fch_rng_fill_word),
+      .rng_fch_fill_ready      (rng_fch_fill_ready),
+      .fch_job_fault_valid     (fch_job_fault_valid),
+      .fch_job_fault           (fch_job_fault),
+      .job_fch_fault_ready     (job_fch_fault_ready),
+      .fch_job_stale           (fch_job_stale),
+      .retire_plane            (retire_plane),
+      .retire_upto             (retire_upto),
+      .tracker_retire_busy     (tracker_retire_busy),
+      .tracker_idle            (tracker_idle)
+  );
+
+  bdn_fetch_prefetch u_prefetch (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .job_desc                (job_desc),
+      .job_active              (job_active),
+      .job_start               (job_start),
+      .job_drain               (job_drain),
+      .job_abort               (job_abort),
+      .rng_fch_window_first    (rng_fch_window_first),
+      .rng_fch_tail_row        (rng_fch_tail_row),
+      .miss_lookup_valid       (miss_lookup_valid),
+      .prefetch_lookup_valid   (prefetch_lookup_valid),
+      .prefetch_lookup_pos     (prefetch_lookup_pos),
+      .hdr_fch_lookup_valid    (hdr_fch_lookup_valid),
+      .hdr_fch_lookup          (hdr_fch_lookup),
+      .fch_rng_alloc_valid     (fch_rng_alloc_valid),
+      .fch_rng_alloc_plane     (fch_rng_alloc_plane),
+      .fch_rng_alloc_row       (fch_rng_alloc_row),
+      .fch_rng_alloc_sectors   (fch_rng_alloc_sectors),
+      .rng_fch_alloc_ready     (rng_fch_alloc_ready),
+      .rng_fch_alloc_sector    (rng_fch_alloc_sector),
+      .prefetch_index_valid    (prefetch_index_valid),
+      .prefetch_index_pos      (prefetch_index_pos),
+      .prefetch_index_entry    (prefetch_index_entry),
+      .prefetch_index_ready    (prefetch_index_ready),
+      .prefetch_tracker_valid  (prefetch_tracker_valid),
+      .prefetch_tracker_request(prefetch_tracker_request),
+      .tracker_prefetch_ready  (tracker_prefetch_ready),
+      .tracker_event_fire      (tracker_event_fire),
+      .tracker_event           (tracker_event),
+      .retire_plane            (retire_plane),
+      .retire_upto             (retire_upto),
+      .prefetch_retire_busy    (prefetch_retire_busy),
+      .prefetch_idle           (prefetch_idle)
+  );
+
+  bdn_fetch_lookup u_lookup (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .apt_fch_valid          (apt_fch_valid),
+      .apt_fch_pos            (apt_fch_pos),
+      .fch_apt_ready          (fch_apt_ready),
+      .fch_rng_index_rd_valid (fch_rng_index_rd_valid),
+      .fch_rng_index_rd_pos   (fch_rng_index_rd_pos),
+      .fch_rng_index_rd_demand(fch_rng_index_rd_demand),
+      .rng_fch_index_rd_valid (rng_fch_index_rd_valid),
+      .rng_fch_index_rd_result(rng_fch_index_rd_result),
+      .queue_count            (queue_count),
+      .lookup_queue_valid     (lookup_queue_valid),
+      .lookup_queue_entry     (lookup_queue_entry),
+      .lookup_idle            (lookup_idle)
+  );
+
+  bdn_fetch_dispatch u_dispatch (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .job_start           (job_start),
+      .job_abort           (job_abort),
+      .lookup_queue_valid  (lookup_queue_valid),
+      .lookup_queue_entry  (lookup_queue_entry),
+      .queue_count         (queue_count),
+      .fill_done_valid     (fill_done_valid_q),
+      .fill_done           (fill_done_q),
+      .miss_request_valid  (miss_request_valid),
+      .miss_request_slot   (miss_request_slot),
+      .miss_request_pos    (miss_request_pos),
+      .miss_assign_valid   (miss_assign_valid),
+      .miss_assign_slot    (miss_assign_slot),
+      .miss_assign_entry   (miss_assign_entry),
+      .miss_assign_none    (miss_assign_none),
+      .miss_query_entry    (miss_query_entry),
+      .miss_query_status   (miss_query_status),
+      .miss_release_valid  (miss_release_valid),
+      .miss_release_entry  (miss_release_entry),
+      .miss_stream_valid   (miss_stream_valid),
+      .miss_stream_target  (miss_stream_target),
+      .miss_stream_request (miss_stream_request),
+      .miss_stream_room    (miss_stream_room),
+      .retire_plane        (retire_plane),
+      .retire_upto         (retire_upto),
+      .tracker_retire_busy (tracker_retire_busy),
+      .prefetch_retire_busy(prefetch_retire_busy),
+      .fch_rng_free_valid  (fch_rng_free_valid),
+      .fch_rng_free_plane  (fch_rng_free_plane),
+      .fch_rng_free_upto   (fch_rng_free_upto),
+      .rng_fch_free_ready  (rng_fch_free_ready),
+      .fch_rng_load_valid  (fch_rng_load_valid),
+      .fch_rng_load_request(fch_rng_load_request),
+      .rng_fch_load_ready  (rng_fch_load_ready),
+      .fch_dcp_valid       (fch_dcp_valid),
+      .fch_dcp_dispatch    (fch_dcp_dispatch),
+      .dcp_fch_ready       (dcp_fch_ready),
+      .dcp_fch_load_done   (dcp_fch_load_done),
+      .fch_apt_route_valid (fch_apt_route_valid),
+      .fch_apt_route_dcp   (fch_apt_route_dcp),
+      .dispatch_idle       (dispatch_idle)
+  );
+
+  bdn_fetch_miss u_miss (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .job_start           (job_start),
+      .job_abort           (job_abort),
+      .miss_request_valid  (miss_request_valid),
+      .miss_request_slot   (miss_request_slot),
+      .miss_request_pos    (miss_request_pos),
+      .miss_assign_valid   (miss_assign_valid),
+      .miss_assign_slot    (miss_assign_slot),
+      .miss_assign_entry   (miss_assign_entry),
+      .miss_assign_none    (miss_assign_none),
+      .miss_query_entry    (miss_query_entry),
+      .miss_query_status   (miss_query_status),
+      .miss_release_valid  (miss_release_valid),
+      .miss_release_entry  (miss_release_entry),
+      .miss_stream_valid   (miss_stream_valid),
+      .miss_stream_target  (miss_stream_target),
+      .miss_stream_request (miss_stream_request),
+      .miss_stream_room    (miss_stream_room),
+      .fch_dcp_word_valid  (fch_dcp_word_valid),
+      .fch_dcp_word        (fch_dcp_word),
+      .miss_lookup_valid   (miss_lookup_valid),
+      .miss_lookup_pos     (miss_lookup_pos),
+      .hdr_fch_lookup_valid(hdr_fch_lookup_valid),
+      .hdr_fch_lookup      (hdr_fch_lookup),
+      .miss_tracker_valid  (miss_tracker_valid),
+      .miss_tracker_request(miss_tracker_request),
+      .tracker_miss_ready  (tracker_miss_ready),
+      .tracker_event_fire  (tracker_event_fire),
+      .tracker_event       (tracker_event),
+      .miss_idle           (miss_idle)
+  );
+
+  // Header lookup port, misses first
+  assign fch_hdr_lookup_valid = miss_lookup_valid || prefetch_lookup_valid;
+  assign fch_hdr_lookup_pos   = miss_lookup_valid ? miss_lookup_pos : prefetch_lookup_pos;
+
+  // Fault marks from the decompressors
+  for (genvar d = 0; d < DECOMPRESSORS; d++) begin : g_mark
+    bdn_fifo #(
+        .WIDTH(MARK_W),
+        .DEPTH(2)
+    ) u_mark_fifo (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .push_valid(dcp_fch_mark_valid[d]),
+        .push_data ({dcp_fch_mark_pos[d], dcp_fch_mark_cause[d]}),
+        /* verilator lint_off PINCONNECTEMPTY */  // credits leave room
+        .push_ready(),
+        /* verilator lint_on PINCONNECTEMPTY */
+        .pop_valid (mark_valid[d]),
+        .pop_data  (mark_data[d]),
+        .pop_ready (mark_pop[d]),
+        .count     (mark_count[d])
+    );
+  end
+
+  assign mark_any = mark_valid != '0;
+  assign mark_pick = !mark_valid[0];
+  assign {mark_pos, mark_cause} = mark_data[mark_pick];
+
+  assign mark_slot = mark_pos.plane ? {2'b10, mark_pos.row[4:0]} : {1'b0, mark_pos.row[5:0]};
+  assign walk_slot = prefetch_index_pos.plane ? {2'b10, prefetch_index_pos.row[4:0]}
+      : {1'b0, prefetch_index_pos.row[5:0]};
+  assign mark_owned = slot_valid_q[mark_slot] && slot_row_q[mark_slot] == mark_pos.row
+      && mark_pos.row >= rng_fch_tail_row[mark_pos.plane];
+
+  // Index write port: fill ends, then marks, then the prefetcher
+  assign fill_end = tracker_event_fire && tracker_event.last && tracker_event.kind == READ_FILL;
+
+  always_comb begin
+    mark_pop = '0;
+    prefetch_index_ready = 1'b0;
+    fch_rng_index_wr_valid = 1'b0;
+    fch_rng_index_wr_walk = 1'b0;
+    fch_rng_index_wr_pos = prefetch_index_pos;
+    fch_rng_index_wr_entry = prefetch_index_entry;
+    if (fill_end) begin
+      fch_rng_index_wr_valid = 1'b1;
+      fch_rng_index_wr_pos = tracker_event.pos;
+      fch_rng_index_wr_entry = '{
+          state: tracker_event.failed ? ENTRY_FAULTED : ENTRY_PRESENT,
+          cause: tracker_event.failed ? tracker_event.cause : CAUSE_NONE,
+          sector: tracker_event.sector,
+          header: tracker_event.header
+      };
+    end else if (mark_any) begin
+      mark_pop[mark_pick] = 1'b1;
+      fch_rng_index_wr_valid = mark_owned;
+      fch_rng_index_wr_pos = mark_pos;
+      fch_rng_index_wr_entry = '{
+          state: ENTRY_FAULTED,
+          cause: mark_cause,
+          sector: '0,
+          header: '0
+      };
+    end else begin
+      prefetch_index_ready   = 1'b1;
+      fch_rng_index_wr_valid = prefetch_index_valid;
+      fch_rng_index_wr_walk  = 1'b1;
+    end
+  end
+
+  // Own copy of the ring's row slot tags
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_valid_q <= '0;
+      slot_row_q   <= '0;
+    end else if (job_start) begin
+      slot_valid_q <= '0;
+    end else if (prefetch_index_ready && prefetch_index_valid && prefetch_index_pos.col == '0) begin
+      slot_valid_q[walk_slot] <= 1'b1;
+      slot_row_q[walk_slot]   <= prefetch_index_pos.row;
+    end
+  end
+
+  // Fill ends reach merged requests one cycle after their index write
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_done_valid_q <= 1'b0;
+      fill_done_q       <= '0;
+    end else begin
+      fill_done_valid_q <= fill_end;
+      if (fill_end) begin
+        fill_done_q <= '{
+            pos: tracker_event.pos,
+            failed: tracker_event.failed,
+            cause: tracker_event.cause
+        };
+      end
+    end
+  end
+
+  assign fch_job_idle = tracker_idle && prefetch_idle && lookup_idle && dispatch_idle && miss_idle
+      && (mark_count == '0) && !fill_done_valid_q;
+
+endmodule
