@@ -1,0 +1,119 @@
+// Handshake, beat count and fault-record properties of bdn_decompressor
+
+/* verilator lint_off UNUSEDSIGNAL */
+// Bound to every port, only some fields matter here
+/* verilator lint_off SYNCASYNCNET */
+// The assertions sample the reset that the design uses asynchronously
+module bdn_decompressor_check
+  import bdn_pkg::*;
+(
+    input logic          clk,
+    input logic          rst_n,
+    input job_desc_t     job_desc,
+    input logic          fch_dcp_valid,
+    input dispatch_t     fch_dcp_dispatch,
+    input logic          dcp_fch_ready,
+    input logic          rng_dcp_word_valid,
+    input load_word_t    rng_dcp_word,
+    input logic          fch_dcp_word_valid,
+    input load_word_t    fch_dcp_word,
+    input logic          dcp_fch_load_done,
+    input logic          dcp_fch_mark_valid,
+    input logic          dcp_job_fault_valid,
+    input fault_record_t dcp_job_fault,
+    input logic          job_dcp_fault_ready,
+    input logic          dcp_apt_valid,
+    input read_beat_t    dcp_apt_beat,
+    input logic          apt_dcp_ready,
+    input logic          dcp_job_idle
+);
+
+  // Beats of the tile at the head of the output
+  logic [4:0] beat_count_q;
+  logic [4:0] tile_beats;
+  logic [3:0] loads_open_q;
+
+  assign tile_beats = job_desc.depth10 ? 5'd16 : 5'd8;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_count_q <= '0;
+    end else if (dcp_apt_valid && apt_dcp_ready) begin
+      beat_count_q <= dcp_apt_beat.last ? '0 : beat_count_q + 1'b1;
+    end
+  end
+
+  // Loads dispatched and not yet finished
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loads_open_q <= '0;
+    end else begin
+      loads_open_q <= loads_open_q
+          + 4'(fch_dcp_valid && dcp_fch_ready && !fch_dcp_dispatch.shared &&
+               fch_dcp_dispatch.source != SOURCE_CONCEAL)
+          - 4'(dcp_fch_load_done);
+    end
+  end
+
+  // Handshakes hold
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dcp_apt_valid && !apt_dcp_ready |=> dcp_apt_valid && $stable(
+      dcp_apt_beat
+  ))
+  else $error("output beat dropped or changed under backpressure");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dcp_job_fault_valid && !job_dcp_fault_ready |=> dcp_job_fault_valid && $stable(
+      dcp_job_fault
+  ))
+  else $error("fault record dropped or changed before it was taken");
+
+  assume property (@(posedge clk) disable iff (!rst_n)
+      fch_dcp_valid && !dcp_fch_ready |=> fch_dcp_valid && $stable(
+      fch_dcp_dispatch
+  ));
+
+  // Beat count per tile
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dcp_apt_valid && apt_dcp_ready |-> dcp_apt_beat.last == (beat_count_q == tile_beats - 1'b1))
+  else $error("tile ended after %0d beats", beat_count_q + 1);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dcp_apt_valid && job_desc.depth10 |-> dcp_apt_beat.samples[BEAT_SAMPLES-1:BEAT_SAMPLES/2] == '0)
+  else $error("10-bit beat carries samples in its upper half");
+
+  // Record words only inside a load, on one port at a time
+  assert property (@(posedge clk) disable iff (!rst_n) !(rng_dcp_word_valid && fch_dcp_word_valid))
+  else $error("record words on both ports");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rng_dcp_word_valid || fch_dcp_word_valid |-> loads_open_q != '0)
+  else $error("record word with no load open");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rng_dcp_word_valid && rng_dcp_word.last |-> rng_dcp_word.index < 2'(QUADS))
+  else $error("quad index out of range");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fch_dcp_word_valid && fch_dcp_word.last |-> fch_dcp_word.index < 2'(QUADS))
+  else $error("quad index out of range");
+
+  // Fault records are never recovered here, and the idle flag is honest
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dcp_job_fault_valid |-> !dcp_job_fault.recovered && dcp_job_fault.cause != CAUSE_NONE)
+  else $error("malformed fault record");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dcp_job_idle |-> !dcp_apt_valid && !dcp_job_fault_valid && !dcp_fch_mark_valid && loads_open_q == '0)
+  else $error("idle with work outstanding");
+
+  // Reset
+  assert property (@(posedge clk)
+      !rst_n |-> !dcp_fch_ready && !dcp_apt_valid && !dcp_job_fault_valid && !dcp_fch_mark_valid)
+  else $error("valid output during reset");
+
+endmodule
+/* verilator lint_on SYNCASYNCNET */
+/* verilator lint_on UNUSEDSIGNAL */
+
+bind bdn_decompressor bdn_decompressor_check u_check (.*);

@@ -1,0 +1,697 @@
+// Tile decompressor. Each dispatched record is loaded a quad per clock into
+// one of two record slots and checked on the way in, and four lane parsers
+// then read their substreams into residual FIFOs. Reconstruction runs as a
+// wavefront with lane r one step behind lane r-1, and the output buffer
+// returns tiles in dispatch order, with concealed and shared dispatches going
+// straight to the output queue.
+
+module bdn_decompressor
+  import bdn_pkg::*;
+(
+    input  logic          clk,
+    input  logic          rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only some job fields apply here, and the dispatch cause belongs to the fetch engine
+    input  job_desc_t     job_desc,
+    input  logic          fch_dcp_valid,
+    input  dispatch_t     fch_dcp_dispatch,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic          dcp_fch_ready,
+    input  logic          rng_dcp_word_valid,
+    input  load_word_t    rng_dcp_word,
+    input  logic          fch_dcp_word_valid,
+    input  load_word_t    fch_dcp_word,
+    output logic          dcp_fch_load_done,
+    output logic          dcp_fch_mark_valid,
+    output tile_pos_t     dcp_fch_mark_pos,
+    output fault_cause_e  dcp_fch_mark_cause,
+    output logic          dcp_job_fault_valid,
+    output fault_record_t dcp_job_fault,
+    input  logic          job_dcp_fault_ready,
+    output logic          dcp_apt_valid,
+    output read_beat_t    dcp_apt_beat,
+    input  logic          apt_dcp_ready,
+    output logic          dcp_job_idle
+);
+
+  localparam int unsigned SLOTS = 2;
+  localparam int unsigned BIT_ADDR_W = LENGTH_W + 3;
+  localparam int unsigned WORD_ADDR_W = BIT_ADDR_W - 7;
+  localparam int unsigned PAIR_W = $clog2(TILE_COLS / 2);
+  localparam int unsigned RESIDUAL_DEPTH = 8;
+  localparam int unsigned RESIDUAL_W = 2 + 2 * SAMPLE_W;
+  localparam int unsigned RESIDUAL_COUNT_W = $clog2(RESIDUAL_DEPTH + 1);
+  localparam int unsigned USERS_W = 3;
+  localparam int unsigned QUAD_BITS = QUAD_WORDS * WORD_W;
+
+  logic depth10;
+
+  assign depth10 = job_desc.depth10;
+
+  // Slot state
+  tile_pos_t    [SLOTS-1:0]                                   slot_pos_q;
+  tile_header_t [SLOTS-1:0]                                   slot_header_q;
+  logic         [SLOTS-1:0]                                   slot_ring_q;
+  logic         [SLOTS-1:0][       TAG_W-1:0]                 slot_tag_q;
+  logic         [SLOTS-1:0][WORD_INDEX_W-1:0]                 slot_words_q;
+  logic         [SLOTS-1:0][WORD_INDEX_W-1:0]                 slot_loaded_q;
+  logic         [SLOTS-1:0]                                   slot_live_q;
+  logic         [SLOTS-1:0][     USERS_W-1:0]                 slot_users_q;
+  logic         [SLOTS-1:0]                                   slot_ecc_q;
+  logic         [SLOTS-1:0]                                   slot_crc_bad_q;
+  logic         [SLOTS-1:0]                                   slot_lengths_ok_q;
+  logic         [SLOTS-1:0][   TILE_ROWS-1:1][BIT_ADDR_W-1:0] slot_start_q;
+  logic         [SLOTS-1:0][  BIT_ADDR_W-1:0]                 slot_total_q;
+  logic         [SLOTS-1:0]                                   slot_checked_q;
+  logic         [SLOTS-1:0]                                   slot_fault_q;
+  fault_cause_e [SLOTS-1:0]                                   slot_cause_q;
+  logic         [SLOTS-1:0]                                   slot_report_q;
+  logic         [SLOTS-1:0]                                   slot_mark_q;
+  logic         [SLOTS-1:0][   MAX_WORDS-1:0][    WORD_W-1:0] record_q;
+  logic         [SLOTS-1:0][   TILE_ROWS-1:0]                 slot_parsed_q;
+  logic         [SLOTS-1:0][     USERS_W-1:0]                 slot_old_users_q;
+  logic         [SLOTS-1:0]                                   out_checked_q;
+  logic         [SLOTS-1:0]                                   out_fault_q;
+  logic         [SLOTS-1:0]                                   slot_gen_q;
+  logic         [SLOTS-1:0]                                   out_gen_q;
+
+  // Dispatch
+  logic                                                       decode_slot_q;
+  logic                                                       previous_valid_q;
+  logic                                                       previous_decode_q;
+  logic                                                       previous_slot_q;
+  logic                                                       previous_gen_q;
+  logic                                                       entry_gen;
+  logic                                                       load_active_q;
+  logic                                                       load_slot_q;
+  logic                                                       load_ring_q;
+  logic                                                       dispatch_fire;
+  logic                                                       dispatch_new;
+  logic                                                       dispatch_replay;
+  logic                                                       entry_ready;
+  logic                                                       entry_decode;
+  logic                                                       entry_slot;
+  logic         [SLOTS-1:0]                                   slot_clear;
+
+  // Ready rises a cycle after reset, so no dispatch is taken while in reset
+  logic                                                       running_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) running_q <= 1'b0;
+    else running_q <= 1'b1;
+  end
+
+  assign dcp_fch_ready = running_q && !load_active_q && entry_ready && !slot_live_q[decode_slot_q];
+  assign dispatch_fire = fch_dcp_valid && dcp_fch_ready;
+  assign dispatch_new = !fch_dcp_dispatch.shared && fch_dcp_dispatch.source != SOURCE_CONCEAL;
+  assign dispatch_replay = fch_dcp_dispatch.shared && previous_valid_q && previous_decode_q;
+  assign entry_decode = dispatch_new || dispatch_replay;
+  assign entry_slot = dispatch_new ? decode_slot_q : previous_slot_q;
+  assign entry_gen = dispatch_new ? !slot_gen_q[decode_slot_q] : previous_gen_q;
+
+  always_comb begin
+    slot_clear = '0;
+    if (dispatch_fire && dispatch_new) slot_clear[decode_slot_q] = 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decode_slot_q     <= 1'b0;
+      previous_valid_q  <= 1'b0;
+      previous_decode_q <= 1'b0;
+      previous_slot_q   <= 1'b0;
+      previous_gen_q    <= 1'b0;
+      slot_gen_q        <= '0;
+    end else if (dispatch_fire) begin
+      if (dispatch_new) begin
+        decode_slot_q <= !decode_slot_q;
+        slot_gen_q[decode_slot_q] <= !slot_gen_q[decode_slot_q];
+      end
+      previous_valid_q  <= 1'b1;
+      previous_decode_q <= entry_decode;
+      previous_slot_q   <= entry_slot;
+      previous_gen_q    <= entry_gen;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < SLOTS; s++) begin
+      if (slot_clear[s]) begin
+        slot_pos_q[s] <= fch_dcp_dispatch.pos;
+        slot_header_q[s] <= fch_dcp_dispatch.header;
+        slot_ring_q[s] <= (fch_dcp_dispatch.source == SOURCE_RING);
+        slot_tag_q[s] <= job_desc.reference_tag;
+        slot_words_q[s]  <= (fch_dcp_dispatch.header.sectors > SECTORS_W'(MAX_SECTORS)) ?
+            WORD_INDEX_W'(MAX_WORDS) : WORD_INDEX_W'({fch_dcp_dispatch.header.sectors, 1'b0});
+      end
+    end
+  end
+
+  // Record load
+  logic                        word_valid;
+  load_word_t                  word;
+  logic                        load_fire;
+  logic       [QUAD_WORDS-1:0] word_present;
+
+  assign word_valid = load_ring_q ? rng_dcp_word_valid : fch_dcp_word_valid;
+  assign word = load_ring_q ? rng_dcp_word : fch_dcp_word;
+  assign load_fire = load_active_q && word_valid;
+
+  always_comb begin
+    for (int j = 0; j < QUAD_WORDS; j++) begin
+      word_present[j] = (WORD_INDEX_W'({word.index, 2'(j)}) < slot_words_q[load_slot_q]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_active_q     <= 1'b0;
+      load_slot_q       <= 1'b0;
+      load_ring_q       <= 1'b0;
+      dcp_fch_load_done <= 1'b0;
+    end else begin
+      dcp_fch_load_done <= load_fire && word.last;
+      if (dispatch_fire && dispatch_new) begin
+        load_active_q <= 1'b1;
+        load_slot_q   <= decode_slot_q;
+        load_ring_q   <= (fch_dcp_dispatch.source == SOURCE_RING);
+      end else if (load_fire && word.last) begin
+        load_active_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_fire) begin
+      for (int j = 0; j < QUAD_WORDS; j++) begin
+        if (word.index < 2'(QUADS)) record_q[load_slot_q][QUAD_WORDS*word.index+j] <= word.data[j];
+      end
+    end
+  end
+
+  // Quad register for the CRC and prefix stage
+  logic                 crc_valid_s1;
+  logic                 crc_slot_s1;
+  logic                 crc_first_s1;
+  logic                 crc_last_s1;
+  logic                 crc_full_s1;
+  logic [QUAD_BITS-1:0] crc_quad_s1;
+  logic [    CRC_W-1:0] crc_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) crc_valid_s1 <= 1'b0;
+    else crc_valid_s1 <= load_fire;
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_fire) begin
+      crc_slot_s1  <= load_slot_q;
+      crc_first_s1 <= (word.index == '0);
+      crc_last_s1  <= word.last;
+      crc_full_s1  <= word_present[QUAD_WORDS-1];
+      crc_quad_s1  <= word.data;
+    end
+  end
+
+  // CRC over the loaded sectors, the CRC field read as zero
+  logic [ CRC_W-1:0] crc_start;
+  logic [WORD_W-1:0] crc_word0;
+  logic [ CRC_W-1:0] crc_half;
+  logic [ CRC_W-1:0] crc_full;
+  logic [ CRC_W-1:0] crc_next;
+
+  assign crc_start = crc_first_s1 ? crc_seed(
+      slot_pos_q[crc_slot_s1], slot_tag_q[crc_slot_s1]
+  ) : crc_q;
+  assign crc_word0 = crc_first_s1 ? {crc_quad_s1[WORD_W-1:64], 16'h0000, crc_quad_s1[47:0]} :
+                     crc_quad_s1[WORD_W-1:0];
+  assign crc_half = crc_word(crc_word(crc_start, crc_word0), crc_quad_s1[2*WORD_W-1:WORD_W]);
+  assign crc_full = crc_word(
+      crc_word(crc_half, crc_quad_s1[3*WORD_W-1:2*WORD_W]), crc_quad_s1[4*WORD_W-1:3*WORD_W]
+  );
+  assign crc_next = crc_full_s1 ? crc_full : crc_half;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) crc_q <= '0;
+    else if (crc_valid_s1) crc_q <= crc_next;
+  end
+
+  // Prefix: lane offsets and length ranges
+  logic [TILE_ROWS-1:0][LENGTH_W-1:0] lengths;
+  logic [BIT_ADDR_W-1:0] start1;
+  logic [BIT_ADDR_W-1:0] start2;
+  logic [BIT_ADDR_W-1:0] start3;
+  logic [BIT_ADDR_W-1:0] total;
+  logic lengths_ok;
+  tile_mode_e prefix_mode;
+
+  assign lengths = crc_quad_s1[TILE_ROWS*LENGTH_W-1:0];
+  assign prefix_mode = slot_header_q[crc_slot_s1].mode;
+  assign start1 = BIT_ADDR_W'(PREFIX_W) + BIT_ADDR_W'(lengths[0]);
+  assign start2 = start1 + BIT_ADDR_W'(lengths[1]);
+  assign start3 = BIT_ADDR_W'(PREFIX_W) + BIT_ADDR_W'(lengths[0]) + BIT_ADDR_W'(lengths[1]) +
+                  BIT_ADDR_W'(lengths[2]);
+  assign total = BIT_ADDR_W'(PREFIX_W) + (BIT_ADDR_W'(lengths[0]) + BIT_ADDR_W'(lengths[1])) +
+                 (BIT_ADDR_W'(lengths[2]) + BIT_ADDR_W'(lengths[3]));
+
+  always_comb begin
+    logic [LENGTH_W-1:0] raw_length;
+    logic [LENGTH_W-1:0] max_length;
+    raw_length = depth10 ? LENGTH_W'(TILE_COLS * 10) : LENGTH_W'(TILE_COLS * 8);
+    max_length = depth10 ? LENGTH_W'(TILE_COLS * (UNARY_MAX + 10)) :
+                           LENGTH_W'(TILE_COLS * (UNARY_MAX + 8));
+    lengths_ok = 1'b1;
+    for (int r = 0; r < TILE_ROWS; r++) begin
+      unique case (prefix_mode)
+        MODE_CONSTANT: lengths_ok = lengths_ok && lengths[r] == '0;
+        MODE_RAW: lengths_ok = lengths_ok && lengths[r] == raw_length;
+        MODE_COMPRESSED:
+        lengths_ok = lengths_ok && lengths[r] >= LENGTH_W'(TILE_COLS) && lengths[r] <= max_length;
+        default: lengths_ok = 1'b0;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (crc_valid_s1 && crc_first_s1) begin
+      slot_start_q[crc_slot_s1]      <= {start3, start2, start1};
+      slot_total_q[crc_slot_s1]      <= total;
+      slot_lengths_ok_q[crc_slot_s1] <= lengths_ok;
+    end
+    if (crc_valid_s1 && crc_last_s1) begin
+      slot_crc_bad_q[crc_slot_s1] <= (crc_next != record_q[crc_slot_s1][0][63:48]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_ecc_q    <= '0;
+      slot_loaded_q <= '0;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (slot_clear[s]) slot_loaded_q[s] <= '0;
+        else if (load_fire && load_slot_q == 1'(s)) begin
+          slot_loaded_q[s] <= WORD_INDEX_W'({word.index, 2'b00}) + WORD_INDEX_W'(QUAD_WORDS);
+        end
+        if (slot_clear[s]) slot_ecc_q[s] <= 1'b0;
+        else if (load_fire && load_slot_q == 1'(s) && |(word.ecc_double & word_present)) begin
+          slot_ecc_q[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Check decision, one cycle after the last quad's CRC
+  logic decide_valid_q;
+  logic decide_slot_q;
+  logic [SECTORS_W-1:0] implied_sectors;
+  logic prefix_ok;
+  fault_cause_e decide_cause;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decide_valid_q <= 1'b0;
+      decide_slot_q  <= 1'b0;
+    end else begin
+      decide_valid_q <= crc_valid_s1 && crc_last_s1;
+      if (crc_valid_s1 && crc_last_s1) decide_slot_q <= crc_slot_s1;
+    end
+  end
+
+  always_comb begin
+    logic [BIT_ADDR_W-9:0] rounded;
+    rounded = slot_total_q[decide_slot_q][BIT_ADDR_W-1:8] +
+              (BIT_ADDR_W - 8)'(slot_total_q[decide_slot_q][7:0] != '0);
+    unique case (slot_header_q[decide_slot_q].mode)
+      MODE_CONSTANT: implied_sectors = SECTORS_W'(1);
+      MODE_RAW: implied_sectors = depth10 ? SECTORS_W'(6) : SECTORS_W'(5);
+      default:
+      implied_sectors = (rounded[BIT_ADDR_W-9:SECTORS_W] != '0) ? '0 : rounded[SECTORS_W-1:0];
+    endcase
+    prefix_ok = slot_lengths_ok_q[decide_slot_q] &&
+                implied_sectors == slot_header_q[decide_slot_q].sectors;
+    if (slot_ecc_q[decide_slot_q]) decide_cause = CAUSE_ECC;
+    else if (!prefix_ok) decide_cause = CAUSE_LENGTH;
+    else if (slot_crc_bad_q[decide_slot_q]) decide_cause = CAUSE_CRC;
+    else decide_cause = CAUSE_NONE;
+  end
+
+  // Parsers
+  logic [TILE_ROWS-1:0]                                   parse_slot_q;
+  logic [TILE_ROWS-1:0]                                   done_slot_q;
+  logic [    SLOTS-1:0][       TILE_ROWS-1:0]             parse_pending_q;
+  logic [TILE_ROWS-1:0]                                   tile_take;
+  logic [TILE_ROWS-1:0][      BIT_ADDR_W-1:0]             fetch_addr;
+  logic [TILE_ROWS-1:0]                                   fetch_next;
+  logic [TILE_ROWS-1:0][                 2:0][WORD_W-1:0] fetch_words;
+  logic [TILE_ROWS-1:0]                                   pair_ready;
+  logic [TILE_ROWS-1:0]                                   pair_valid;
+  logic [TILE_ROWS-1:0][      RESIDUAL_W-1:0]             pair_data;
+  logic [TILE_ROWS-1:0]                                   row_done;
+  logic [TILE_ROWS-1:0]                                   row_length_ok;
+  logic [TILE_ROWS-1:0][      BIT_ADDR_W-1:0]             row_end;
+  logic [TILE_ROWS-1:0]                                   residual_valid;
+  logic [TILE_ROWS-1:0][      RESIDUAL_W-1:0]             residual;
+  logic [TILE_ROWS-1:0]                                   residual_pop;
+  logic [TILE_ROWS-1:0][RESIDUAL_COUNT_W-1:0]             residual_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parse_slot_q    <= '0;
+      done_slot_q     <= '0;
+      parse_pending_q <= '0;
+    end else begin
+      for (int r = 0; r < TILE_ROWS; r++) begin
+        if (tile_take[r]) begin
+          parse_slot_q[r] <= !parse_slot_q[r];
+          parse_pending_q[parse_slot_q[r]][r] <= 1'b0;
+        end
+        if (row_done[r]) done_slot_q[r] <= !done_slot_q[r];
+      end
+      // Parsing starts before the load ends. Lane 0 starts at the prefix end,
+      // and the other lanes once the first quad has given their offsets.
+      if (load_fire && word.index == '0) parse_pending_q[load_slot_q][0] <= 1'b1;
+      if (crc_valid_s1 && crc_first_s1) parse_pending_q[crc_slot_s1][TILE_ROWS-1:1] <= '1;
+    end
+  end
+
+  for (genvar r = 0; r < TILE_ROWS; r++) begin : g_parse
+    logic                   slot;
+    logic                   fetch_slot;
+    logic [WORD_ADDR_W-1:0] word_index;
+    logic [ BIT_ADDR_W-1:0] start;
+    logic [ BIT_ADDR_W-1:0] finish;
+
+    assign slot = parse_slot_q[r];
+    assign fetch_slot = fetch_next[r] ? slot : !slot;
+    assign word_index = fetch_addr[r][BIT_ADDR_W-1:7];
+
+    // Words past the loaded record read as zero
+    always_comb begin
+      for (int j = 0; j < 3; j++) begin
+        logic [WORD_ADDR_W-1:0] index;
+        index = word_index + WORD_ADDR_W'(j);
+        fetch_words[r][j] = '0;
+        for (int w = 0; w < MAX_WORDS; w++) begin
+          if (index == WORD_ADDR_W'(w) && WORD_INDEX_W'(w) < slot_words_q[fetch_slot]) begin
+            fetch_words[r][j] = record_q[fetch_slot][w];
+          end
+        end
+      end
+    end
+
+    if (r == 0) begin : g_first
+      assign start = BIT_ADDR_W'(PREFIX_W);
+    end else begin : g_rest
+      assign start = slot_start_q[slot][r];
+    end
+    if (r == TILE_ROWS - 1) begin : g_last
+      assign finish = slot_total_q[done_slot_q[r]];
+    end else begin : g_inner
+      assign finish = slot_start_q[done_slot_q[r]][r+1];
+    end
+    assign row_length_ok[r] = (row_end[r] == finish);
+
+    assign pair_ready[r] = (residual_count[r] <= RESIDUAL_COUNT_W'(RESIDUAL_DEPTH - 2));
+
+    // A lane waits for the three words it fetches, at its start and as it goes
+    logic [WORD_ADDR_W-1:0] parse_word;
+    logic [WORD_ADDR_W-1:0] words_needed;
+    logic [WORD_ADDR_W-1:0] start_words_needed;
+    logic                   record_ready;
+    logic                   start_ready;
+
+    assign words_needed = parse_word + WORD_ADDR_W'(3);
+    assign record_ready = (WORD_ADDR_W'(slot_loaded_q[!slot]) >= words_needed) ||
+                          (slot_loaded_q[!slot] >= slot_words_q[!slot]);
+    assign start_words_needed = start[BIT_ADDR_W-1:7] + WORD_ADDR_W'(3);
+    assign start_ready = (WORD_ADDR_W'(slot_loaded_q[slot]) >= start_words_needed) ||
+                         (slot_loaded_q[slot] >= slot_words_q[slot]);
+
+    bdn_decompressor_parser #(
+        .BIT_ADDR_W(BIT_ADDR_W)
+    ) u_parser (
+        .clk(clk),
+        .rst_n(rst_n),
+        .depth10(depth10),
+        .tile_valid(parse_pending_q[slot][r] && start_ready),
+        .tile_start(start),
+        .tile_mode(slot_header_q[slot].mode),
+        .tile_duplicate(slot_header_q[slot].mode == MODE_CONSTANT &&
+                        slot_pos_q[slot].plane == PLANE_LUMA),
+        .tile_chroma(slot_pos_q[slot].plane == PLANE_CHROMA),
+        .tile_take(tile_take[r]),
+        .fetch_addr(fetch_addr[r]),
+        .fetch_next(fetch_next[r]),
+        .fetch_words(fetch_words[r]),
+        .parse_word(parse_word),
+        .record_ready(record_ready),
+        .pair_ready(pair_ready[r]),
+        .pair_valid(pair_valid[r]),
+        .pair_literal(pair_data[r][RESIDUAL_W-1]),
+        .pair_chroma(pair_data[r][RESIDUAL_W-2]),
+        .pair_value0(pair_data[r][SAMPLE_W-1:0]),
+        .pair_value1(pair_data[r][2*SAMPLE_W-1:SAMPLE_W]),
+        .row_done(row_done[r]),
+        .row_end(row_end[r])
+    );
+
+    bdn_fifo #(
+        .WIDTH(RESIDUAL_W),
+        .DEPTH(RESIDUAL_DEPTH)
+    ) u_residuals (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .push_valid(pair_valid[r]),
+        .push_data (pair_data[r]),
+        /* verilator lint_off PINCONNECTEMPTY */
+        // The parser stalls on the count, so the FIFO never refuses a pair
+        .push_ready(),
+        /* verilator lint_on PINCONNECTEMPTY */
+        .pop_valid (residual_valid[r]),
+        .pop_data  (residual[r]),
+        .pop_ready (residual_pop[r]),
+        .count     (residual_count[r])
+    );
+  end
+
+  // Faults: decision, then consumed lengths at row end
+  logic [SLOTS-1:0] fault_raise;
+  fault_cause_e [SLOTS-1:0] fault_raise_cause;
+  logic report_order_q;
+  logic report_slot;
+  logic mark_slot;
+
+  always_comb begin
+    fault_raise = '0;
+    fault_raise_cause = {SLOTS{CAUSE_LENGTH}};
+    for (int r = 0; r < TILE_ROWS; r++) begin
+      if (row_done[r] && !row_length_ok[r]) fault_raise[done_slot_q[r]] = 1'b1;
+    end
+    if (decide_valid_q && decide_cause != CAUSE_NONE) begin
+      fault_raise[decide_slot_q] = 1'b1;
+      fault_raise_cause[decide_slot_q] = decide_cause;
+    end
+  end
+
+  assign report_slot = slot_report_q[report_order_q] ? report_order_q : !report_order_q;
+  assign mark_slot   = slot_mark_q[0] ? 1'b0 : 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_checked_q <= '0;
+      slot_fault_q   <= '0;
+      slot_cause_q   <= {SLOTS{CAUSE_NONE}};
+      slot_report_q  <= '0;
+      slot_mark_q    <= '0;
+      report_order_q <= 1'b0;
+    end else begin
+      if (|fault_raise && !(|slot_report_q)) report_order_q <= fault_raise[0] ? 1'b0 : 1'b1;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (slot_clear[s]) begin
+          slot_checked_q[s] <= 1'b0;
+          slot_fault_q[s]   <= 1'b0;
+          slot_cause_q[s]   <= CAUSE_NONE;
+        end else begin
+          if (decide_valid_q && decide_slot_q == 1'(s)) slot_checked_q[s] <= 1'b1;
+          if (fault_raise[s] && !slot_fault_q[s]) begin
+            slot_fault_q[s]  <= 1'b1;
+            slot_cause_q[s]  <= fault_raise_cause[s];
+            slot_report_q[s] <= 1'b1;
+            slot_mark_q[s]   <= slot_ring_q[s];
+          end
+        end
+        if (dcp_job_fault_valid && job_dcp_fault_ready && report_slot == 1'(s)) begin
+          slot_report_q[s] <= 1'b0;
+        end
+        if (dcp_fch_mark_valid && mark_slot == 1'(s)) slot_mark_q[s] <= 1'b0;
+      end
+    end
+  end
+
+  assign dcp_job_fault_valid = |slot_report_q;
+  assign dcp_job_fault.recovered = 1'b0;
+  assign dcp_job_fault.cause = slot_cause_q[report_slot];
+  assign dcp_job_fault.tag = slot_tag_q[report_slot];
+  assign dcp_job_fault.pos = slot_pos_q[report_slot];
+  assign dcp_fch_mark_valid = |slot_mark_q;
+  assign dcp_fch_mark_pos = slot_pos_q[mark_slot];
+  assign dcp_fch_mark_cause = slot_cause_q[mark_slot];
+
+  // Reconstruction wavefront
+  logic [TILE_ROWS-1:1] wave_q;
+  logic [TILE_ROWS-1:0] lane_active;
+  logic step;
+  logic [TILE_ROWS-1:0] recon_slot_q;
+  logic [TILE_ROWS-1:0][PAIR_W-1:0] lane_pair_index;
+  logic [TILE_ROWS-1:0][1:0][SAMPLE_W-1:0] lane_pair;
+  logic [TILE_ROWS-1:0][1:0][SAMPLE_W-1:0] lane_left;
+  logic [TILE_ROWS-1:0][1:0][SAMPLE_W-1:0] above_q;
+  logic [TILE_ROWS-1:0][1:0][SAMPLE_W-1:0] above_left_q;
+
+  // Lane 0 starts a tile only once the output has let go of the slot's last tile
+  assign lane_active = {
+    wave_q,
+    residual_valid[0] && (lane_pair_index[0] != '0 || slot_old_users_q[recon_slot_q[0]] == '0)
+  };
+  assign step = &(~wave_q | residual_valid[TILE_ROWS-1:1]);
+  assign residual_pop = step ? lane_active : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wave_q       <= '0;
+      recon_slot_q <= '0;
+      above_q      <= '0;
+      above_left_q <= '0;
+    end else begin
+      if (step) wave_q <= lane_active[TILE_ROWS-2:0];
+      for (int r = 0; r < TILE_ROWS; r++) begin
+        if (residual_pop[r] && lane_pair_index[r] == PAIR_W'(TILE_COLS / 2 - 1)) begin
+          recon_slot_q[r] <= !recon_slot_q[r];
+        end
+        if (step && r > 0) begin
+          above_q[r]      <= lane_pair[r-1];
+          above_left_q[r] <= lane_left[r-1];
+        end
+      end
+    end
+  end
+
+  for (genvar r = 0; r < TILE_ROWS; r++) begin : g_lane
+    bdn_decompressor_lane #(
+        .FIRST_ROW(r == 0)
+    ) u_lane (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .depth10        (depth10),
+        .chroma         (residual[r][RESIDUAL_W-2]),
+        .step           (step),
+        .active         (lane_active[r]),
+        .pair_literal   (residual[r][RESIDUAL_W-1]),
+        .pair_value0    (residual[r][SAMPLE_W-1:0]),
+        .pair_value1    (residual[r][2*SAMPLE_W-1:SAMPLE_W]),
+        .above_pair     (above_q[r]),
+        .above_left_pair(above_left_q[r]),
+        .pair_index     (lane_pair_index[r]),
+        .sample_pair    (lane_pair[r]),
+        .left_pair      (lane_left[r])
+    );
+  end
+
+  // Output
+  logic entry_done;
+  logic entry_done_decode;
+  logic entry_done_slot;
+  logic output_busy;
+
+  bdn_decompressor_output u_output (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .depth10          (depth10),
+      .conceal_slverr   (job_desc.conceal_slverr),
+      .conceal_value    (job_desc.conceal_value),
+      .slot_checked     (out_checked_q),
+      .slot_fault       (out_fault_q),
+      .slot_status_gen  (out_gen_q),
+      .lane_write       (residual_pop),
+      .lane_slot        (recon_slot_q),
+      .lane_pair_index  (lane_pair_index),
+      .lane_pair        (lane_pair),
+      .entry_valid      (dispatch_fire),
+      .entry_decode     (entry_decode),
+      .entry_slot       (entry_slot),
+      .entry_chroma     (fch_dcp_dispatch.pos.plane == PLANE_CHROMA),
+      .entry_slverr     (fch_dcp_dispatch.slverr),
+      .entry_gen        (entry_gen),
+      .entry_ready      (entry_ready),
+      .entry_done       (entry_done),
+      .entry_done_decode(entry_done_decode),
+      .entry_done_slot  (entry_done_slot),
+      .busy             (output_busy),
+      .dcp_apt_valid    (dcp_apt_valid),
+      .dcp_apt_beat     (dcp_apt_beat),
+      .apt_dcp_ready    (apt_dcp_ready)
+  );
+
+  // Slot lifetime. A record slot is reused once its rows are parsed and its
+  // faults are out, while the output slot of the same index may still hold
+  // the tile before it, counted apart in slot_old_users_q.
+  logic [SLOTS-1:0] users_add;
+  logic [SLOTS-1:0] users_remove;
+  logic [SLOTS-1:0] users_remove_old;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      users_add[s] = dispatch_fire && entry_decode && entry_slot == 1'(s);
+      users_remove[s] = entry_done && entry_done_decode && entry_done_slot == 1'(s);
+      users_remove_old[s] = users_remove[s] && slot_old_users_q[s] != '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_live_q      <= '0;
+      slot_users_q     <= '0;
+      slot_old_users_q <= '0;
+      slot_parsed_q    <= '0;
+      out_checked_q    <= '0;
+      out_fault_q      <= '0;
+      out_gen_q        <= '0;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (slot_clear[s]) begin
+          slot_old_users_q[s] <= slot_users_q[s] - USERS_W'(users_remove[s]);
+          slot_users_q[s]     <= USERS_W'(1);
+        end else begin
+          if (users_remove_old[s]) slot_old_users_q[s] <= slot_old_users_q[s] - 1'b1;
+          if (users_add[s] && !(users_remove[s] && !users_remove_old[s])) begin
+            slot_users_q[s] <= slot_users_q[s] + 1'b1;
+          end else if (users_remove[s] && !users_remove_old[s] && !users_add[s]) begin
+            slot_users_q[s] <= slot_users_q[s] - 1'b1;
+          end
+        end
+
+        for (int r = 0; r < TILE_ROWS; r++) begin
+          if (slot_clear[s]) slot_parsed_q[s][r] <= 1'b0;
+          else if (row_done[r] && done_slot_q[r] == 1'(s)) slot_parsed_q[s][r] <= 1'b1;
+        end
+
+        if (slot_clear[s]) slot_live_q[s] <= 1'b1;
+        else if (&slot_parsed_q[s] && slot_checked_q[s] && !slot_report_q[s] && !slot_mark_q[s] &&
+                 slot_old_users_q[s] == '0) begin
+          slot_live_q[s] <= 1'b0;
+        end
+
+        // The output follows the record slot's status once the older tile is gone
+        if (slot_old_users_q[s] == '0 && slot_live_q[s]) begin
+          out_checked_q[s] <= slot_checked_q[s];
+          out_fault_q[s]   <= slot_fault_q[s];
+          out_gen_q[s]     <= slot_gen_q[s];
+        end
+      end
+    end
+  end
+
+  assign dcp_job_idle = !(|slot_live_q) && !output_busy && !load_active_q;
+
+endmodule
