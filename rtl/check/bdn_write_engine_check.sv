@@ -1,0 +1,217 @@
+// Assertions bound to bdn_write_engine
+
+// The reset assertion samples rst_n at the clock, which is not a flop
+/* verilator lint_off SYNCASYNCNET */
+
+module bdn_write_engine_check
+  import bdn_pkg::*;
+(
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               wre_hdr_valid,
+    input data_ack_t                          wre_hdr_ack,
+    input logic                               hdr_wre_ready,
+    input logic                               hdr_wre_valid,
+    input logic                               wre_hdr_ready,
+    input logic                               wre_hdr_done_valid,
+    input logic          [     DRAM_ID_W-1:0] m_axi_awid,
+    input logic          [   DRAM_ADDR_W-1:0] m_axi_awaddr,
+    input logic          [               7:0] m_axi_awlen,
+    input logic                               m_axi_awvalid,
+    input logic                               m_axi_awready,
+    input logic          [    AXI_DATA_W-1:0] m_axi_wdata,
+    input logic          [    AXI_STRB_W-1:0] m_axi_wstrb,
+    input logic                               m_axi_wlast,
+    input logic                               m_axi_wvalid,
+    input logic                               m_axi_wready,
+    input logic          [     DRAM_ID_W-1:0] m_axi_bid,
+    input logic                               m_axi_bresp_error,
+    input logic                               m_axi_bvalid,
+    input logic                               wre_job_fault_valid,
+    input fault_record_t                      wre_job_fault,
+    input logic                               job_wre_fault_ready,
+    input logic                               wre_job_idle,
+    input tile_pos_t     [RECORD_ENTRIES-1:0] entry_pos_q
+);
+
+  property valid_held(logic valid, logic ready);
+    @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid;
+  endproperty
+
+  // Handshakes
+  assert_aw_held :
+  assert property (valid_held(m_axi_awvalid, m_axi_awready));
+
+  assert_aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid && !m_axi_awready |=> $stable(
+      {m_axi_awid, m_axi_awaddr, m_axi_awlen}
+  ));
+
+  assert_w_held :
+  assert property (valid_held(m_axi_wvalid, m_axi_wready));
+
+  assert_w_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid && !m_axi_wready |=> $stable(
+      {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
+  ));
+
+  assert_ack_held :
+  assert property (valid_held(wre_hdr_valid, hdr_wre_ready));
+
+  assert_ack_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) wre_hdr_valid && !hdr_wre_ready |=> $stable(
+      wre_hdr_ack
+  ));
+
+  assert_fault_held :
+  assert property (valid_held(wre_job_fault_valid, job_wre_fault_ready));
+
+  assert_fault_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   wre_job_fault_valid && !job_wre_fault_ready |=> $stable(
+      wre_job_fault
+  ));
+
+  // Burst shapes
+  assert_record_burst :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_axi_awvalid && !m_axi_awid[DRAM_ID_W-1]
+                   |-> m_axi_awlen[0] && m_axi_awlen < 8'(MAX_WORDS) && m_axi_awaddr[7:0] == '0);
+
+  assert_line_burst :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_axi_awvalid && m_axi_awid[DRAM_ID_W-1]
+                   |-> m_axi_awlen == '0 && m_axi_awaddr[3:0] == '0);
+
+  assert_record_strobes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_axi_wvalid && m_axi_wstrb != '1 |-> m_axi_wlast);
+
+  // W beats of each burst match its AW length, in AW order
+  logic [7:0] aw_lengths[$];
+  logic [7:0] w_lengths[$];
+  logic [7:0] w_beats_q;
+  logic burst_mismatch_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_lengths.delete();
+      w_lengths.delete();
+      w_beats_q <= '0;
+      burst_mismatch_q <= 1'b0;
+    end else begin
+      if (m_axi_awvalid && m_axi_awready) aw_lengths.push_back(m_axi_awlen);
+      if (m_axi_wvalid && m_axi_wready) begin
+        w_beats_q <= m_axi_wlast ? '0 : w_beats_q + 1'b1;
+        if (m_axi_wlast) w_lengths.push_back(w_beats_q);
+      end
+      burst_mismatch_q <= 1'b0;
+      if (aw_lengths.size() != 0 && w_lengths.size() != 0) begin
+        burst_mismatch_q <= (aw_lengths[0] != w_lengths[0]);
+        void'(aw_lengths.pop_front());
+        void'(w_lengths.pop_front());
+      end
+    end
+  end
+
+  assert_burst_length :
+  assert property (@(posedge clk) disable iff (!rst_n) !burst_mismatch_q);
+
+  // A valid header leaves only after an OKAY for its tile. Counted, because
+  // the next record of a tile can be answered while this one's header waits.
+  int okay_count_q[1<<$bits(tile_pos_t)];
+  tile_pos_t response_pos;
+  logic response_okay;
+  logic ack_valid_header;
+
+  assign response_pos = entry_pos_q[m_axi_bid[RECORD_W:1]];
+  assign response_okay = m_axi_bvalid && !m_axi_bid[DRAM_ID_W-1] && !m_axi_bresp_error;
+  assign ack_valid_header = wre_hdr_valid && hdr_wre_ready &&
+      wre_hdr_ack.header.mode != MODE_INVALID;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int tile = 0; tile < (1 << $bits(tile_pos_t)); tile++) okay_count_q[tile] <= 0;
+    end else if (response_okay && ack_valid_header && response_pos == wre_hdr_ack.pos) begin
+      okay_count_q[response_pos] <= okay_count_q[response_pos];
+    end else begin
+      if (ack_valid_header) okay_count_q[wre_hdr_ack.pos] <= okay_count_q[wre_hdr_ack.pos] - 1;
+      if (response_okay) okay_count_q[response_pos] <= okay_count_q[response_pos] + 1;
+    end
+  end
+
+  assert_header_after_okay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   wre_hdr_valid && wre_hdr_ack.header.mode != MODE_INVALID
+                   |-> okay_count_q[wre_hdr_ack.pos] > 0);
+
+  assert_ack_header_parity :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   wre_hdr_valid |-> ^wre_hdr_ack.header == 1'b0);
+
+  // Line outcomes never outnumber lines
+  int lines_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) lines_open_q <= 0;
+    else
+      lines_open_q <= lines_open_q + int'(hdr_wre_valid && wre_hdr_ready) - int'(wre_hdr_done_valid);
+  end
+
+  assert_done_has_line :
+  assert property (@(posedge clk) disable iff (!rst_n) wre_hdr_done_valid |-> lines_open_q > 0);
+
+  // Quiet when idle and in reset
+  assert_idle_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   wre_job_idle |-> !m_axi_awvalid && !m_axi_wvalid && !wre_hdr_valid
+                                    && !wre_job_fault_valid && lines_open_q == 0);
+
+  // Simulation can start with reset low and no falling edge, so the flops
+  // only take their reset at the first clock. Quiet is checked from the
+  // second clock of a reset, and this checker-only flag starts at zero.
+  /* verilator lint_off PROCASSINIT */
+  logic reset_held_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge clk) reset_held_q <= !rst_n;
+
+  assert_reset_quiet :
+  assert property (@(posedge clk) !rst_n && reset_held_q |-> !m_axi_awvalid && !m_axi_wvalid && !wre_hdr_valid
+                                              && !wre_job_fault_valid && !wre_hdr_done_valid);
+
+  assert_fault_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   wre_job_fault_valid |-> wre_job_fault.cause inside
+                       {CAUSE_WRITE_ERROR, CAUSE_WRITE_TIMEOUT, CAUSE_HEADER_WRITE});
+
+endmodule
+
+bind bdn_write_engine bdn_write_engine_check u_write_engine_check (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .wre_hdr_valid      (wre_hdr_valid),
+    .wre_hdr_ack        (wre_hdr_ack),
+    .hdr_wre_ready      (hdr_wre_ready),
+    .hdr_wre_valid      (hdr_wre_valid),
+    .wre_hdr_ready      (wre_hdr_ready),
+    .wre_hdr_done_valid (wre_hdr_done_valid),
+    .m_axi_awid         (m_axi_awid),
+    .m_axi_awaddr       (m_axi_awaddr),
+    .m_axi_awlen        (m_axi_awlen),
+    .m_axi_awvalid      (m_axi_awvalid),
+    .m_axi_awready      (m_axi_awready),
+    .m_axi_wdata        (m_axi_wdata),
+    .m_axi_wstrb        (m_axi_wstrb),
+    .m_axi_wlast        (m_axi_wlast),
+    .m_axi_wvalid       (m_axi_wvalid),
+    .m_axi_wready       (m_axi_wready),
+    .m_axi_bid          (m_axi_bid),
+    .m_axi_bresp_error  (m_axi_bresp[1]),
+    .m_axi_bvalid       (m_axi_bvalid),
+    .wre_job_fault_valid(wre_job_fault_valid),
+    .wre_job_fault      (wre_job_fault),
+    .job_wre_fault_ready(job_wre_fault_ready),
+    .wre_job_idle       (wre_job_idle),
+    .entry_pos_q        (entry_pos_q)
+);
