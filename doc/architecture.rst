@@ -126,6 +126,15 @@ at once, and their sectors are freed when the retire marker reaches the head
 of the dispatch queue with every earlier load finished and no fill in flight
 to those rows.
 
+A codec that stops reading for a run of intra rows comes back below its
+windows, so no later read lands inside them. The ring therefore counts each
+plane's demand reads below the window. A read inside the window clears the count,
+reads above it leave the count alone, and the fourth read below moves the
+window as if it had been inside, leaving the trailing count of rows above that
+read. The skipped rows retire through the normal marker, so one marker can
+free many rows at one row per cycle. The prefetcher restarts at the new first
+row and neither walks nor reads the headers of the rows in between.
+
 Decompressor
 ------------
 

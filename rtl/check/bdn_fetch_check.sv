@@ -53,8 +53,26 @@ module bdn_fetch_check
     input logic [MISS_ENTRIES-1:0][REFS_W-1:0] miss_refs,
 
     // Queues that have no back pressure
-    input logic [DECOMPRESSORS-1:0][1:0] mark_count
+    input logic [DECOMPRESSORS-1:0][1:0] mark_count,
+
+    // Prefetch against the windows
+    input logic [      1:0][   ROW_W-1:0] rng_fch_window_first,
+    input logic [      1:0][WINDOW_W-1:0] window_rows,
+    input logic                           walk_fire,
+    input logic                           walk_plane,
+    input logic [ROW_W-1:0]               walk_row,
+    input logic                           header_fire,
+    input logic                           header_plane,
+    input logic [  ROW_W:0]               header_row
 );
+
+  // A reset that is already low at time zero gives the simulator no edge to
+  // act on, so the reset checks start from the second edge in reset
+  /* verilator lint_off PROCASSINIT */
+  logic reset_held_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge clk) reset_held_q <= !rst_n;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -102,7 +120,7 @@ module bdn_fetch_check
 
   // Quiet in reset
   reset_quiet :
-  assert property (disable iff (1'b0) !rst_n |-> !m_axi_arvalid && !m_axi_rready && !fch_apt_ready
+  assert property (disable iff (1'b0) !rst_n && reset_held_q |-> !m_axi_arvalid && !m_axi_rready && !fch_apt_ready
       && (fch_dcp_valid == '0) && !fch_rng_fill_valid && !fch_rng_load_valid
       && !fch_rng_free_valid && !fch_job_fault_valid);
 
@@ -171,6 +189,18 @@ module bdn_fetch_check
   idle_empty :
   assert property (fch_job_idle |-> order_q.size() == 0);
 
+  // Prefetch stays inside the window, also right after the window skips
+  // forward, and no header row is read behind the window start
+  logic [ROW_W:0] walk_first;
+
+  assign walk_first = {1'b0, rng_fch_window_first[walk_plane]};
+
+  walk_inside_window :
+  assert property (walk_fire |-> ({1'b0, walk_row} >= walk_first)
+      && ({1'b0, walk_row} < walk_first + (ROW_W + 1)'(window_rows[walk_plane])));
+  header_inside_window :
+  assert property (header_fire |-> header_row >= {1'b0, rng_fch_window_first[header_plane]});
+
   wire unused_ok = m_axi_rvalid ^ m_axi_rready;
 
 endmodule
@@ -216,5 +246,13 @@ bind bdn_fetch bdn_fetch_check u_fetch_check (
     .miss_release_valid  (u_miss.miss_release_valid),
     .miss_release_entry  (u_miss.miss_release_entry),
     .miss_refs           (u_miss.refs_q),
-    .mark_count          (mark_count)
+    .mark_count          (mark_count),
+    .rng_fch_window_first(rng_fch_window_first),
+    .window_rows         (job_desc.window_rows),
+    .walk_fire           (u_prefetch.walk_fire),
+    .walk_plane          (u_prefetch.prefetch_lookup_pos.plane),
+    .walk_row            (u_prefetch.prefetch_lookup_pos.row),
+    .header_fire         (u_prefetch.header_request && u_prefetch.tracker_prefetch_ready),
+    .header_plane        (u_prefetch.header_plane),
+    .header_row          (u_prefetch.header_next_q[u_prefetch.header_plane])
 );

@@ -11,6 +11,8 @@ module bdn_ring_check
     input logic                                              job_start,
     input logic          [       SECTOR_W:0]                 luma_sectors,
     input logic                                              fch_rng_index_rd_valid,
+    input logic                                              fch_rng_index_rd_demand,
+    input logic                                              fch_rng_index_rd_plane,
     input logic                                              rng_fch_index_rd_valid,
     input logic          [              1:0][     ROW_W-1:0] rng_fch_window_first,
     input logic          [              1:0][     ROW_W-1:0] rng_fch_tail_row,
@@ -294,6 +296,39 @@ module bdn_ring_check
       fch_rng_index_rd_valid |-> ##2 rng_fch_index_rd_valid)
   else $error("ring index result late");
 
+  // Windows move only forward and only on a demand read of their plane
+  logic [1:0][ROW_W-1:0] window_first_q;
+  logic [1:0] window_demand_q;
+  logic job_start_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_first_q  <= '0;
+      window_demand_q <= '0;
+      job_start_q     <= 1'b0;
+    end else begin
+      window_first_q <= rng_fch_window_first;
+      job_start_q    <= job_start;
+      for (int plane = 0; plane < 2; plane++) begin
+        window_demand_q[plane] <= fch_rng_index_rd_valid && fch_rng_index_rd_demand
+            && (fch_rng_index_rd_plane == 1'(plane));
+      end
+    end
+  end
+
+  for (genvar plane = 0; plane < 2; plane++) begin : g_window
+    a_window_forward :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        job_start_q || (rng_fch_window_first[plane] >= window_first_q[plane]))
+    else $error("ring window moved backwards");
+
+    a_window_on_demand :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        job_start_q || window_demand_q[plane]
+        || (rng_fch_window_first[plane] == window_first_q[plane]))
+    else $error("ring window moved without a demand read");
+  end
+
   a_index_no_spurious :
   assert property (@(posedge clk) disable iff (!rst_n) rng_fch_index_rd_valid |-> $past(
       fch_rng_index_rd_valid, 2
@@ -303,39 +338,41 @@ module bdn_ring_check
 endmodule
 
 bind bdn_ring bdn_ring_check u_ring_check (
-    .clk                   (clk),
-    .rst_n                 (rst_n),
-    .job_start             (job_start),
-    .luma_sectors          (job_desc.luma_sectors),
-    .fch_rng_index_rd_valid(fch_rng_index_rd_valid),
-    .rng_fch_index_rd_valid(rng_fch_index_rd_valid),
-    .rng_fch_window_first  (rng_fch_window_first),
-    .rng_fch_tail_row      (rng_fch_tail_row),
-    .fch_rng_alloc_valid   (fch_rng_alloc_valid),
-    .fch_rng_alloc_plane   (fch_rng_alloc_plane),
-    .fch_rng_alloc_row     (fch_rng_alloc_row),
-    .fch_rng_alloc_sectors (fch_rng_alloc_sectors),
-    .rng_fch_alloc_ready   (rng_fch_alloc_ready),
-    .rng_fch_alloc_sector  (rng_fch_alloc_sector),
-    .fch_rng_free_valid    (fch_rng_free_valid),
-    .fch_rng_free_plane    (fch_rng_free_plane),
-    .fch_rng_free_upto     (fch_rng_free_upto),
-    .rng_fch_free_ready    (rng_fch_free_ready),
-    .fch_rng_fill_valid    (fch_rng_fill_valid),
-    .fch_rng_fill_word     (fch_rng_fill_word),
-    .rng_fch_fill_ready    (rng_fch_fill_ready),
-    .fch_rng_load_valid    (fch_rng_load_valid),
-    .fch_rng_load_request  (fch_rng_load_request),
-    .rng_fch_load_ready    (rng_fch_load_ready),
-    .rng_dcp_word_valid    (rng_dcp_word_valid),
-    .rng_dcp_word          (rng_dcp_word),
-    .region_end            (region_end_q),
-    .region_size           (region_size_q),
-    .free                  (u_alloc.free_q),
-    .free_fire             (u_alloc.free_fire),
-    .free_total            (u_alloc.free_total),
-    .fill_wait             (fill_wait_q),
-    .fill_bank             (fill_bank),
-    .quad_grant            (quad_grant),
-    .quad_banks            (quad_banks)
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .job_start              (job_start),
+    .luma_sectors           (job_desc.luma_sectors),
+    .fch_rng_index_rd_valid (fch_rng_index_rd_valid),
+    .fch_rng_index_rd_demand(fch_rng_index_rd_demand),
+    .fch_rng_index_rd_plane (fch_rng_index_rd_pos.plane),
+    .rng_fch_index_rd_valid (rng_fch_index_rd_valid),
+    .rng_fch_window_first   (rng_fch_window_first),
+    .rng_fch_tail_row       (rng_fch_tail_row),
+    .fch_rng_alloc_valid    (fch_rng_alloc_valid),
+    .fch_rng_alloc_plane    (fch_rng_alloc_plane),
+    .fch_rng_alloc_row      (fch_rng_alloc_row),
+    .fch_rng_alloc_sectors  (fch_rng_alloc_sectors),
+    .rng_fch_alloc_ready    (rng_fch_alloc_ready),
+    .rng_fch_alloc_sector   (rng_fch_alloc_sector),
+    .fch_rng_free_valid     (fch_rng_free_valid),
+    .fch_rng_free_plane     (fch_rng_free_plane),
+    .fch_rng_free_upto      (fch_rng_free_upto),
+    .rng_fch_free_ready     (rng_fch_free_ready),
+    .fch_rng_fill_valid     (fch_rng_fill_valid),
+    .fch_rng_fill_word      (fch_rng_fill_word),
+    .rng_fch_fill_ready     (rng_fch_fill_ready),
+    .fch_rng_load_valid     (fch_rng_load_valid),
+    .fch_rng_load_request   (fch_rng_load_request),
+    .rng_fch_load_ready     (rng_fch_load_ready),
+    .rng_dcp_word_valid     (rng_dcp_word_valid),
+    .rng_dcp_word           (rng_dcp_word),
+    .region_end             (region_end_q),
+    .region_size            (region_size_q),
+    .free                   (u_alloc.free_q),
+    .free_fire              (u_alloc.free_fire),
+    .free_total             (u_alloc.free_total),
+    .fill_wait              (fill_wait_q),
+    .fill_bank              (fill_bank),
+    .quad_grant             (quad_grant),
+    .quad_banks             (quad_banks)
 );

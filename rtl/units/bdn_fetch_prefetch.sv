@@ -143,7 +143,8 @@ module bdn_fetch_prefetch
           && (header_ready_q[p] > walk_row_q[p]);
       header_idle[p] = header_next_q[p] == header_ready_q[p];
       header_jump[p] = enabled && header_idle[p] && (header_next_q[p] < first_row[p]);
-      header_ok[p] = enabled && !header_jump[p] && (header_next_q[p] < plane_rows[p])
+      header_ok[p] = enabled && (header_next_q[p] >= first_row[p])
+          && (header_next_q[p] < plane_rows[p])
           && (header_next_q[p] - header_ready_q[p] < (ROW_W + 1)'(HEADER_AHEAD))
           && (header_next_q[p] <= walk_row_q[p] + (ROW_W + 1)'(HEADER_AHEAD))
           && (header_next_q[p] < tail_limit[p]);
@@ -204,6 +205,9 @@ module bdn_fetch_prefetch
   // A row counts as cached two cycles after its last beat, to leave the
   // header manager time to write it. The header rows only jump to the window
   // start when none is in flight, so a late row never marks a new one done.
+  // Rows behind the window start are never requested, or the rows left
+  // behind by a window that skipped forward would keep one in flight and
+  // hold off the jump.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       done_valid_q <= '0;

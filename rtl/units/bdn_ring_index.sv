@@ -27,6 +27,8 @@ module bdn_ring_index
 );
 
   localparam int unsigned ENTRY_W = $bits(index_entry_t);
+  localparam int unsigned BELOW_RUN = 4;
+  localparam int unsigned RUN_W = $clog2(BELOW_RUN);
 
   function automatic logic [SLOT_W-1:0] row_slot(input logic plane, input logic [5:0] row_low);
     return plane ? {2'b10, row_low[4:0]} : {1'b0, row_low};
@@ -35,6 +37,7 @@ module bdn_ring_index
   logic [ROW_SLOTS-1:0][ROW_W-1:0] slot_row_q;
   logic [ROW_SLOTS-1:0][COL_W:0] slot_progress_q;
   logic [1:0][ROW_W-1:0] window_first_q;
+  logic [1:0][RUN_W-1:0] below_run_q;
 
   logic [SLOT_W-1:0] read_slot;
   logic [INDEX_ADDR_W-1:0] read_addr;
@@ -49,6 +52,8 @@ module bdn_ring_index
   logic [ROW_W:0] window_keep;
   logic [ROW_W-1:0] window_first_next;
   logic read_in_window;
+  logic read_below;
+  logic read_skip;
   logic read_advance;
 
   logic lookup_valid_s1;
@@ -99,14 +104,28 @@ module bdn_ring_index
   assign window_limit = window_first + (ROW_W + 1)'(window_rows[read_plane]);
   assign window_keep = window_first + (ROW_W + 1)'(trailing_rows[read_plane]);
   assign read_in_window = (read_row >= window_first) && (read_row < window_limit);
-  assign read_advance = fch_rng_index_rd_valid && fch_rng_index_rd_demand && read_in_window
-      && (read_row > window_keep);
+  assign read_below = read_row >= window_limit;
+  assign read_skip = read_below && (below_run_q[read_plane] == RUN_W'(BELOW_RUN - 1));
+  assign read_advance = fch_rng_index_rd_valid && fch_rng_index_rd_demand
+      && (read_in_window || read_skip) && (read_row > window_keep);
   assign window_first_next = fch_rng_index_rd_pos.row - ROW_W'(trailing_rows[read_plane]);
 
   // A read at or above the kept rows leaves the window where it is, so advance
   // is only reported when the first row really moves. This keeps retire_upto
   // from wrapping below row 0.
+  //
+  // A codec that stops reading for a run of intra rows comes back below the
+  // window, and since only a read inside moves it, every later read of the
+  // frame would miss. So we also count demand reads below the window, clear
+  // the count on a read inside it, and let the fourth move the window as if
+  // it had been inside. The count wraps to zero on that read. Reads above the
+  // window leave it alone.
   for (genvar plane = 0; plane < 2; plane++) begin : g_window
+    logic demand_hit;
+
+    assign demand_hit = fch_rng_index_rd_valid && fch_rng_index_rd_demand
+        && (read_plane == plane[0]);
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         window_first_q[plane] <= '0;
@@ -114,6 +133,16 @@ module bdn_ring_index
         window_first_q[plane] <= '0;
       end else if (read_advance && (read_plane == plane[0])) begin
         window_first_q[plane] <= window_first_next;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        below_run_q[plane] <= '0;
+      end else if (job_start) begin
+        below_run_q[plane] <= '0;
+      end else if (demand_hit && (read_in_window || read_below)) begin
+        below_run_q[plane] <= read_below ? below_run_q[plane] + 1'b1 : '0;
       end
     end
   end

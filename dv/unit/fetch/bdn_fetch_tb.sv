@@ -11,6 +11,8 @@ module bdn_fetch_tb;
   localparam int TIMEOUT = 1500;
   localparam logic [TAG_W-1:0] REF_TAG = 8'h5a;
 
+  localparam int ID_BITS = DRAM_ID_W;
+
   typedef struct {
     logic [ID_BITS-1:0] id;
     logic [DRAM_ADDR_W-1:0] addr;
@@ -20,8 +22,6 @@ module bdn_fetch_tb;
     bit error;
     bit late;
   } response_t;
-
-  localparam int ID_BITS = DRAM_ID_W;
 
   typedef struct {
     dispatch_t dispatch;
@@ -49,6 +49,8 @@ module bdn_fetch_tb;
   int seed;
   int request_rate;
   int luma_sectors;
+  int jobs;
+  int abort_at;
   int errors = 0;
 
   always #1 clk = !clk;
@@ -239,6 +241,15 @@ module bdn_fetch_tb;
     };
   endfunction
 
+  // With +skip the codec stops reading for a run of intra rows and resumes
+  // below both windows, so the ring has to skip its windows forward
+  bit skip_mode;
+
+  function automatic bit intra_row(int plane, int row);
+    if (!skip_mode) return 1'b0;
+    return plane ? (row >= 2 && row <= 5) : (row >= 3 && row <= 9);
+  endfunction
+
   // Injected faults on record and header reads
   function automatic bit data_error(int plane, int row, int col);
     return plane == 0 && row == 3 && col == 2;
@@ -252,8 +263,10 @@ module bdn_fetch_tb;
     return plane == 1 && row == 2;
   endfunction
 
+  // The skip runs leave this one out, because its timeout would hold the luma
+  // prefetch for longer than the rest of the frame takes
   function automatic bit header_drop(int plane, int row);
-    return plane == 0 && row == 9;
+    return !skip_mode && plane == 0 && row == 9;
   endfunction
 
   function automatic bit marked_tile(tile_pos_t pos);
@@ -315,8 +328,8 @@ module bdn_fetch_tb;
           u_dut.u_prefetch.walk_row_q[1], u_dut.u_prefetch.walk_col_q[1],
           u_dut.u_prefetch.header_next_q[0], u_dut.u_prefetch.header_next_q[1],
           u_dut.u_prefetch.header_ready_q[0], u_dut.u_prefetch.header_ready_q[1],
-          u_dut.u_prefetch.header_done_q, first_row[0], first_row[1], tail_row[0], tail_row[1],
-          u_dut.u_prefetch.credit_q);
+          u_dut.u_prefetch.header_done_q, rng_fch_window_first[0], rng_fch_window_first[1],
+          rng_fch_tail_row[0], rng_fch_tail_row[1], u_dut.u_prefetch.credit_q);
     end
   end
 
@@ -325,16 +338,16 @@ module bdn_fetch_tb;
   tile_pos_t requests[$];
   int request_count;
   int request_limit = 0;
-  int jobs;
-  int abort_at;
   int marked = 0;
   int route_count = 0;
   tile_pos_t routed[$];
   int sent = 0;
 
   initial begin
+    skip_mode = $test$plusargs("skip");
     for (int plane = 0; plane < 2; plane++) begin
       for (int row = 0; row < plane_rows(plane); row++) begin
+        if (intra_row(plane, row)) continue;
         for (int col = 0; col < WIDTH; col++) begin
           requests.push_back('{plane: plane[0], row: ROW_W'(row), col: COL_W'(col)});
           if ((row + col) % 7 == 3)
@@ -445,11 +458,42 @@ module bdn_fetch_tb;
   end
 
   // Ring model
+  bit real_ring;
+  logic model_index_rd_valid;
+  index_result_t model_index_rd_result;
+  logic model_alloc_ready;
+  logic [SECTOR_W-1:0] model_alloc_sector;
+  logic model_free_ready;
+  logic model_fill_ready;
+  logic model_load_ready;
+  logic [DECOMPRESSORS-1:0] model_dcp_word_valid;
+  load_word_t [DECOMPRESSORS-1:0] model_dcp_word;
+  logic [1:0][ROW_W-1:0] model_window_first;
+  logic [1:0][ROW_W-1:0] model_tail_row;
+
+  logic ring_index_rd_valid;
+  index_result_t ring_index_rd_result;
+  logic [1:0][ROW_W-1:0] ring_window_first;
+  logic [1:0][ROW_W-1:0] ring_tail_row;
+  logic ring_alloc_ready;
+  logic [SECTOR_W-1:0] ring_alloc_sector;
+  logic ring_free_ready;
+  logic ring_fill_ready;
+  logic ring_load_ready;
+  logic [DECOMPRESSORS-1:0] ring_dcp_word_valid;
+  load_word_t [DECOMPRESSORS-1:0] ring_dcp_word;
+  logic ring_ecc_corrected;
+
   index_entry_t index_table[2][HEIGHT][64];
   int slot_row[2][64];
   int slot_progress[2][64];
   int first_row[2];
   int tail_row[2];
+  int below_run[2];
+  int skips[2];
+  int skip_first[2];
+  bit ever_in_window[2][HEIGHT];
+  bit walked_row[2][HEIGHT];
   int head_sector[2];
   int used_sectors[2];
   int row_sectors[2][HEIGHT];
@@ -472,15 +516,23 @@ module bdn_fetch_tb;
     return region_base(plane) * 2 + offset;
   endfunction
 
+  function automatic void open_window(int plane);
+    for (
+        int r = first_row[plane]; r < first_row[plane] + int'(job_desc.window_rows[plane]); r++
+    ) begin
+      if (r < HEIGHT) ever_in_window[plane][r] = 1'b1;
+    end
+  endfunction
+
   function automatic int slot_of(int plane, int row);
     return plane ? row % 32 : row % 64;
   endfunction
 
   always_comb begin
-    rng_fch_alloc_ready  = 1'b0;
-    rng_fch_alloc_sector = SECTOR_W'(head_sector[fch_rng_alloc_plane]);
+    model_alloc_ready  = 1'b0;
+    model_alloc_sector = SECTOR_W'(head_sector[fch_rng_alloc_plane]);
     if (fch_rng_alloc_valid) begin
-      rng_fch_alloc_ready = used_sectors[fch_rng_alloc_plane] + int'(fch_rng_alloc_sectors)
+      model_alloc_ready = used_sectors[fch_rng_alloc_plane] + int'(fch_rng_alloc_sectors)
           <= region_size(fch_rng_alloc_plane);
     end
   end
@@ -490,7 +542,15 @@ module bdn_fetch_tb;
       for (int p = 0; p < 2; p++) begin
         first_row[p] = 0;
         tail_row[p] = 0;
-        head_sector[p] = region_base(p);
+        below_run[p] = 0;
+        skips[p] = 0;
+        skip_first[p] = HEIGHT;
+        for (int r = 0; r < HEIGHT; r++) begin
+          ever_in_window[p][r] = 1'b0;
+          walked_row[p][r] = 1'b0;
+        end
+        open_window(p);
+        head_sector[p]  = region_base(p);
         used_sectors[p] = 0;
         for (int r = 0; r < HEIGHT; r++) row_sectors[p][r] = 0;
         for (int s = 0; s < 64; s++) begin
@@ -498,11 +558,11 @@ module bdn_fetch_tb;
           slot_progress[p][s] = 0;
         end
       end
-      rng_fch_index_rd_valid <= 1'b0;
-      rng_fch_free_ready <= 1'b0;
-      rng_fch_fill_ready <= 1'b0;
-      rng_fch_load_ready <= 1'b0;
-      rng_dcp_word_valid <= '0;
+      model_index_rd_valid <= 1'b0;
+      model_free_ready <= 1'b0;
+      model_fill_ready <= 1'b0;
+      model_load_ready <= 1'b0;
+      model_dcp_word_valid <= '0;
     end else begin
       if (fch_rng_index_wr_valid) begin
         int p;
@@ -529,12 +589,15 @@ module bdn_fetch_tb;
             fail($sformatf("walk write to slot of row %0d for row %0d", slot_row[p][s], r));
           slot_progress[p][s] = int'(fch_rng_index_wr_pos.col) + 1;
           if (r < tail_row[p]) fail($sformatf("walk write to retired row %0d", r));
+          if (!ever_in_window[p][r])
+            fail($sformatf("walk write to plane %0d row %0d, never inside the window", p, r));
+          walked_row[p][r] = 1'b1;
         end
         index_table[p][r][fch_rng_index_wr_pos.col] = fch_rng_index_wr_entry;
       end
 
       // Index results, built at delivery so earlier writes are seen
-      rng_fch_index_rd_valid <= 1'b0;
+      model_index_rd_valid <= 1'b0;
       if (index_reads.size() != 0 && index_reads[0].due == cycle) begin
         index_read_t read;
         index_result_t result;
@@ -546,8 +609,8 @@ module bdn_fetch_tb;
         if (slot_row[read.plane][slot] != int'(read.row) || int'(read.col) >= slot_progress[read.plane][slot]) begin
           result.entry.state = ENTRY_EMPTY;
         end
-        rng_fch_index_rd_valid  <= 1'b1;
-        rng_fch_index_rd_result <= result;
+        model_index_rd_valid  <= 1'b1;
+        model_index_rd_result <= result;
       end
 
       if (fch_rng_index_rd_valid) begin
@@ -560,10 +623,21 @@ module bdn_fetch_tb;
         result = '0;
         result.in_window = r >= first_row[p] && r < first_row[p] + int'(job_desc.window_rows[p]);
         if (!fch_rng_index_rd_demand) fail("index read without demand");
-        if (result.in_window && r >= first_row[p] + int'(job_desc.trailing_rows[p])) begin
+        // Four demand reads below the window, none inside, move it as one
+        // read inside would
+        if (result.in_window) below_run[p] = 0;
+        else if (r >= first_row[p] + int'(job_desc.window_rows[p])) below_run[p]++;
+        if ((result.in_window || below_run[p] == 4)
+            && r >= first_row[p] + int'(job_desc.trailing_rows[p])) begin
           first_row[p] = r - int'(job_desc.trailing_rows[p]);
           result.advance = 1'b1;
           result.retire_upto = ROW_W'(first_row[p] - 1);
+          open_window(p);
+        end
+        if (below_run[p] == 4) begin
+          below_run[p] = 0;
+          if (skips[p] == 0) skip_first[p] = first_row[p];
+          skips[p]++;
         end
         read = '{
             plane: fch_rng_index_rd_pos.plane,
@@ -581,12 +655,13 @@ module bdn_fetch_tb;
         if (int'(fch_rng_alloc_row) < tail_row[p]) fail("allocation for a freed row");
         if ($test$plusargs("trace"))
           $display(
-              "%0d alloc plane %0d row %0d sectors %0d at %0d",
+              "%0d alloc plane %0d row %0d sectors %0d at %0d, %0d used",
               cycle,
               p,
               fch_rng_alloc_row,
               fch_rng_alloc_sectors,
-              head_sector[p]
+              head_sector[p],
+              used_sectors[p]
           );
         used_sectors[p] += int'(fch_rng_alloc_sectors);
         row_sectors[p][fch_rng_alloc_row] += int'(fch_rng_alloc_sectors);
@@ -598,13 +673,17 @@ module bdn_fetch_tb;
         int p;
         p = fch_rng_free_plane;
         if (int'(fch_rng_free_upto) >= first_row[p]) fail("free inside the window");
+        if ($test$plusargs("trace"))
+          $display(
+              "%0d free plane %0d up to row %0d from %0d", cycle, p, fch_rng_free_upto, tail_row[p]
+          );
         while (tail_row[p] <= int'(fch_rng_free_upto)) begin
           used_sectors[p] -= row_sectors[p][tail_row[p]];
           row_sectors[p][tail_row[p]] = 0;
           tail_row[p]++;
         end
       end
-      rng_fch_free_ready <= chance(70);
+      model_free_ready <= chance(70);
 
       if (fch_rng_fill_valid && rng_fch_fill_ready) begin
         ring_words[ring_word(fch_rng_fill_word.plane, fch_rng_fill_word.sector,
@@ -622,14 +701,14 @@ module bdn_fetch_tb;
               fch_rng_fill_word.data[127:72]
           );
       end
-      rng_fch_fill_ready <= chance(85);
+      model_fill_ready <= chance(85);
 
       if (fch_rng_load_valid && rng_fch_load_ready) begin
         ring_loads.push_back('{request: fch_rng_load_request, quad: 0, due: cycle + 2});
       end
-      rng_fch_load_ready <= chance(80);
+      model_load_ready <= chance(80);
 
-      rng_dcp_word_valid <= '0;
+      model_dcp_word_valid <= '0;
       if (ring_loads.size() != 0 && ring_loads[0].due <= cycle) begin
         load_word_t word;
         load_request_t request;
@@ -644,18 +723,129 @@ module bdn_fetch_tb;
           w = ring_word(request.plane, request.sector, 4 * ring_loads[0].quad + j);
           word.data[j] = ring_words.exists(w) ? ring_words[w] : '0;
         end
-        rng_dcp_word_valid[request.target] <= 1'b1;
-        rng_dcp_word[request.target] <= word;
+        model_dcp_word_valid[request.target] <= 1'b1;
+        model_dcp_word[request.target] <= word;
         if (word.last) void'(ring_loads.pop_front());
         else ring_loads[0].quad++;
       end
     end
   end
 
-  assign rng_fch_window_first[0] = ROW_W'(first_row[0]);
-  assign rng_fch_window_first[1] = ROW_W'(first_row[1]);
-  assign rng_fch_tail_row[0] = ROW_W'(tail_row[0]);
-  assign rng_fch_tail_row[1] = ROW_W'(tail_row[1]);
+  // With +real_ring the ring RTL serves the fetch engine and the model above
+  // only follows it and checks it. The ring's inputs stay quiet otherwise, so
+  // its bound checks never see a conversation it was not part of.
+  initial real_ring = $test$plusargs("real_ring");
+
+  assign model_window_first[0] = ROW_W'(first_row[0]);
+  assign model_window_first[1] = ROW_W'(first_row[1]);
+  assign model_tail_row[0] = ROW_W'(tail_row[0]);
+  assign model_tail_row[1] = ROW_W'(tail_row[1]);
+
+  bdn_ring u_ring (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .job_desc               (job_desc),
+      .job_start              (job_start),
+      .fch_rng_index_rd_valid (real_ring && fch_rng_index_rd_valid),
+      .fch_rng_index_rd_pos   (fch_rng_index_rd_pos),
+      .fch_rng_index_rd_demand(fch_rng_index_rd_demand),
+      .rng_fch_index_rd_valid (ring_index_rd_valid),
+      .rng_fch_index_rd_result(ring_index_rd_result),
+      .fch_rng_index_wr_valid (real_ring && fch_rng_index_wr_valid),
+      .fch_rng_index_wr_pos   (fch_rng_index_wr_pos),
+      .fch_rng_index_wr_entry (fch_rng_index_wr_entry),
+      .fch_rng_index_wr_walk  (fch_rng_index_wr_walk),
+      .rng_fch_window_first   (ring_window_first),
+      .rng_fch_tail_row       (ring_tail_row),
+      .fch_rng_alloc_valid    (real_ring && fch_rng_alloc_valid),
+      .fch_rng_alloc_plane    (fch_rng_alloc_plane),
+      .fch_rng_alloc_row      (fch_rng_alloc_row),
+      .fch_rng_alloc_sectors  (fch_rng_alloc_sectors),
+      .rng_fch_alloc_ready    (ring_alloc_ready),
+      .rng_fch_alloc_sector   (ring_alloc_sector),
+      .fch_rng_free_valid     (real_ring && fch_rng_free_valid),
+      .fch_rng_free_plane     (fch_rng_free_plane),
+      .fch_rng_free_upto      (fch_rng_free_upto),
+      .rng_fch_free_ready     (ring_free_ready),
+      .fch_rng_fill_valid     (real_ring && fch_rng_fill_valid),
+      .fch_rng_fill_word      (fch_rng_fill_word),
+      .rng_fch_fill_ready     (ring_fill_ready),
+      .fch_rng_load_valid     (real_ring && fch_rng_load_valid),
+      .fch_rng_load_request   (fch_rng_load_request),
+      .rng_fch_load_ready     (ring_load_ready),
+      .rng_dcp_word_valid     (ring_dcp_word_valid),
+      .rng_dcp_word           (ring_dcp_word),
+      .rng_job_ecc_corrected  (ring_ecc_corrected)
+  );
+
+  assign rng_fch_index_rd_valid  = real_ring ? ring_index_rd_valid : model_index_rd_valid;
+  assign rng_fch_index_rd_result = real_ring ? ring_index_rd_result : model_index_rd_result;
+  assign rng_fch_window_first    = real_ring ? ring_window_first : model_window_first;
+  assign rng_fch_tail_row        = real_ring ? ring_tail_row : model_tail_row;
+  assign rng_fch_alloc_ready     = real_ring ? ring_alloc_ready : model_alloc_ready;
+  assign rng_fch_alloc_sector    = real_ring ? ring_alloc_sector : model_alloc_sector;
+  assign rng_fch_free_ready      = real_ring ? ring_free_ready : model_free_ready;
+  assign rng_fch_fill_ready      = real_ring ? ring_fill_ready : model_fill_ready;
+  assign rng_fch_load_ready      = real_ring ? ring_load_ready : model_load_ready;
+  assign rng_dcp_word_valid      = real_ring ? ring_dcp_word_valid : model_dcp_word_valid;
+  assign rng_dcp_word            = real_ring ? ring_dcp_word : model_dcp_word;
+
+  // The ring RTL against the model. The model frees a whole range at once
+  // and the ring one row per cycle, so tails and free space are compared
+  // between frees. The model keeps the entries of retired rows and its empty
+  // entries keep stale fields, so entries are compared inside the window and
+  // only when the model holds one. Both have settled by the falling edge.
+  int ring_checks = 0;
+
+  always @(negedge clk) begin
+    if (real_ring && rst_n && !job_start) begin
+      ring_checks++;
+      if (ring_window_first != model_window_first) begin
+        fail($sformatf(
+             "ring windows %0d/%0d, model %0d/%0d",
+             ring_window_first[0],
+             ring_window_first[1],
+             model_window_first[0],
+             model_window_first[1]
+             ));
+      end
+      if (!fch_rng_free_valid && ring_tail_row != model_tail_row) begin
+        fail($sformatf(
+             "ring tails %0d/%0d, model %0d/%0d",
+             ring_tail_row[0],
+             ring_tail_row[1],
+             model_tail_row[0],
+             model_tail_row[1]
+             ));
+      end
+      if (!fch_rng_free_valid && fch_rng_alloc_valid
+          && (ring_alloc_ready != model_alloc_ready || ring_alloc_sector != model_alloc_sector))
+      begin
+        fail($sformatf(
+             "ring allocation %b at %0d, model %b at %0d",
+             ring_alloc_ready,
+             ring_alloc_sector,
+             model_alloc_ready,
+             model_alloc_sector
+             ));
+      end
+      if (ring_index_rd_valid != model_index_rd_valid) fail("ring index result out of step");
+      if (ring_index_rd_valid
+          && (ring_index_rd_result.in_window != model_index_rd_result.in_window
+              || (ring_index_rd_result.in_window
+                  && ring_index_rd_result.entry.state != model_index_rd_result.entry.state)
+              || (ring_index_rd_result.in_window && model_index_rd_result.entry.state != ENTRY_EMPTY
+                  && ring_index_rd_result.entry != model_index_rd_result.entry))) begin
+        fail($sformatf(
+             "ring index result in %b state %0d, model in %b state %0d",
+             ring_index_rd_result.in_window,
+             ring_index_rd_result.entry.state,
+             model_index_rd_result.in_window,
+             model_index_rd_result.entry.state
+             ));
+      end
+    end
+  end
 
   // DRAM model
   response_t responses[$];
@@ -967,6 +1157,20 @@ module bdn_fetch_tb;
       end
     end
     if (faults.size() == 0) fail("no read faults logged");
+    if (real_ring) $display("ring: %0d cycles checked against the model", ring_checks);
+    if (skip_mode) begin
+      $display("skip: windows skipped %0d/%0d times, first rows %0d/%0d, tail rows %0d/%0d",
+               skips[0], skips[1], first_row[0], first_row[1], tail_row[0], tail_row[1]);
+      if (skips[0] == 0 || skips[1] == 0) fail("a window never skipped");
+      if (tail_row[0] < 8 || tail_row[1] < 5) fail("skipped rows never retired");
+      for (int p = 0; p < 2; p++) begin
+        int walked;
+        walked = 0;
+        for (int r = skip_first[p]; r < plane_rows(p); r++) walked += walked_row[p][r];
+        $display("skip: plane %0d walked %0d rows from row %0d", p, walked, skip_first[p]);
+        if (walked == 0) fail($sformatf("plane %0d prefetch did not restart after the skip", p));
+      end
+    end
     if (job_abort) begin
       int concealed;
       concealed = 0;

@@ -18,6 +18,13 @@ verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   rtl/lib/bdn_fifo.sv \
   rtl/lib/bdn_skid.sv \
   rtl/lib/bdn_ram_1r1w.sv \
+  rtl/lib/bdn_ram_sp.sv \
+  rtl/units/bdn_ring_bank.sv \
+  rtl/units/bdn_ring_alloc.sv \
+  rtl/units/bdn_ring_index.sv \
+  rtl/units/bdn_ring_load.sv \
+  rtl/units/bdn_ring.sv \
+  rtl/check/bdn_ring_check.sv \
   rtl/units/bdn_fetch_tracker.sv \
   rtl/units/bdn_fetch_prefetch.sv \
   rtl/units/bdn_fetch_lookup.sv \
@@ -55,5 +62,16 @@ run jobs_s5 +seed=5 +rate=20 +jobs=2
 run lost_s7 +seed=7 +rate=20 +lost
 # Abort in the middle of the frame
 run abort_s6 +seed=6 +rate=30 +abort_at=1500
+# Intra rows in the middle, so both windows skip forward
+run skip_s8 +seed=8 +rate=20 +skip
+run skip_s9 +seed=9 +rate=5 +luma_sectors=1024 +skip
+# The ring RTL in place of the ring model
+run ring_s10 +seed=10 +rate=20 +real_ring
+run ring_hits_s11 +seed=11 +rate=5 +luma_sectors=1024 +real_ring
+run ring_skip_s12 +seed=12 +rate=20 +skip +real_ring
+run ring_skip_s13 +seed=13 +rate=5 +luma_sectors=1024 +skip +real_ring
+run ring_jobs_s14 +seed=14 +rate=20 +jobs=2 +skip +real_ring
+run ring_abort_s15 +seed=15 +rate=30 +abort_at=1500 +real_ring
+run ring_lost_s16 +seed=16 +rate=20 +lost +real_ring
 
 exit $failed

@@ -82,6 +82,17 @@ module tb_ring;
 
   int errors = 0;
   int free_cycles;
+
+  // Reference window model
+  localparam int BELOW_RUN = 4;
+
+  int window_model[2];
+  int below_run_model[2];
+  index_result_t stream_expect[$];
+  bit stream_check = 1'b0;
+  longint stream_results = 0;
+  int skips_model = 0;
+
   longint cycle = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -264,13 +275,15 @@ module tb_ring;
   endtask
 
   task automatic start_job(input int luma_sectors, input int luma_window, input int chroma_window,
-                           input int trailing);
+                           input int trailing, input int chroma_trailing = -1);
     luma_size = luma_sectors;
     job_desc.luma_sectors <= (SECTOR_W + 1)'(luma_sectors);
     job_desc.window_rows[0] <= WINDOW_W'(luma_window);
     job_desc.window_rows[1] <= WINDOW_W'(chroma_window);
     job_desc.trailing_rows[0] <= WINDOW_W'(trailing);
-    job_desc.trailing_rows[1] <= WINDOW_W'(trailing);
+    job_desc.trailing_rows[1] <= WINDOW_W'((chroma_trailing < 0) ? trailing : chroma_trailing);
+    window_model = '{0, 0};
+    below_run_model = '{0, 0};
     job_start <= 1'b1;
     @(posedge clk);
     job_start <= 1'b0;
@@ -419,6 +432,235 @@ module tb_ring;
       6: dut.g_bank[6].u_bank.u_ram.memory_q[row][bit_index] ^= 1'b1;
       default: dut.g_bank[7].u_bank.u_ram.memory_q[row][bit_index] ^= 1'b1;
     endcase
+  endtask
+
+  // A demand read inside the window moves it down to keep the trailing rows
+  // above the read. A run of four demand reads below the window with none
+  // inside it moves the window the same way, to the fourth read.
+  function automatic index_result_t model_read(input int plane, input int row, input bit demand);
+    index_result_t result;
+    int first;
+    int size;
+    int keep;
+    bit move;
+    first = window_model[plane];
+    size = int'(job_desc.window_rows[plane]);
+    keep = int'(job_desc.trailing_rows[plane]);
+    result = '0;
+    result.in_window = (row >= first) && (row < first + size);
+    move = 1'b0;
+    if (demand && result.in_window) begin
+      below_run_model[plane] = 0;
+      move = row > first + keep;
+    end else if (demand && row >= first + size) begin
+      below_run_model[plane]++;
+      if (below_run_model[plane] == BELOW_RUN) begin
+        below_run_model[plane] = 0;
+        move = row > first + keep;
+        skips_model++;
+      end
+    end
+    if (move) begin
+      window_model[plane] = row - keep;
+      result.advance = 1'b1;
+      result.retire_upto = ROW_W'(row - keep - 1);
+    end
+    return result;
+  endfunction
+
+  // One index read per cycle, each result checked against the model
+  task automatic stream_read(input int plane, input int row, input int col, input bit demand);
+    #0.1;
+    for (int p = 0; p < 2; p++) begin
+      if (int'(rng_fch_window_first[p]) != window_model[p]) begin
+        fail($sformatf(
+             "plane %0d window first %0d, model %0d", p, rng_fch_window_first[p], window_model[p]));
+        window_model[p] = int'(rng_fch_window_first[p]);
+      end
+    end
+    fch_rng_index_rd_valid     = 1'b1;
+    fch_rng_index_rd_pos.plane = plane[0];
+    fch_rng_index_rd_pos.row   = ROW_W'(row);
+    fch_rng_index_rd_pos.col   = COL_W'(col);
+    fch_rng_index_rd_demand    = demand;
+    stream_expect.push_back(model_read(plane, row, demand));
+    @(posedge clk);
+  endtask
+
+  task automatic stream_end();
+    #0.1;
+    fch_rng_index_rd_valid  = 1'b0;
+    fch_rng_index_rd_demand = 1'b0;
+    repeat (4) @(posedge clk);
+    if (stream_expect.size() != 0)
+      fail($sformatf("%0d index results missing", stream_expect.size()));
+    stream_expect.delete();
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && stream_check && rng_fch_index_rd_valid) begin
+      if (stream_expect.size() == 0) begin
+        fail("index result with no read");
+      end else begin
+        index_result_t expected;
+        expected = stream_expect.pop_front();
+        stream_results++;
+        if (rng_fch_index_rd_result.in_window !== expected.in_window
+            || rng_fch_index_rd_result.advance !== expected.advance
+            || rng_fch_index_rd_result.retire_upto !== expected.retire_upto
+            || rng_fch_index_rd_result.entry !== '0) begin
+          fail($sformatf(
+               "index result in %b adv %b upto %0d, model in %b adv %b upto %0d",
+               rng_fch_index_rd_result.in_window,
+               rng_fch_index_rd_result.advance,
+               rng_fch_index_rd_result.retire_upto,
+               expected.in_window,
+               expected.advance,
+               expected.retire_upto
+               ));
+        end
+      end
+    end
+  end
+
+  // Codec at one tile row, reading four tiles of every row within the search
+  // range of both planes
+  task automatic codec_row(input int row, input int frame_rows, input int search,
+                           ref int reads_below[2], ref int reads[2]);
+    for (int plane = 0; plane < 2; plane++) begin
+      int center;
+      int range;
+      int rows;
+      center = plane ? row / 2 : row;
+      range  = plane ? search / 2 : search;
+      rows   = plane ? frame_rows / 2 : frame_rows;
+      for (int r = center - range; r <= center + range; r++) begin
+        if (r < 0 || r >= rows) continue;
+        for (int col = 0; col < 4; col++) begin
+          if (r >= window_model[plane] + int'(job_desc.window_rows[plane])) reads_below[plane]++;
+          reads[plane]++;
+          stream_read(plane, r, col, 1'b1);
+        end
+      end
+    end
+  endtask
+
+  // Directed: a codec that stops reading and resumes below the window
+  task automatic test_window_skip();
+    int reads_below[2];
+    int reads[2];
+    int sector;
+    int total;
+    logic [SECTOR_W:0] free_before;
+
+    $display("test_window_skip");
+    start_job(1024, 40, 20, 32, 16);
+    stream_check = 1'b1;
+    reads_below = '{0, 0};
+    reads = '{0, 0};
+
+    // Codec rows 0 to 55 read their reference, rows 56 to 99 are intra
+    for (int row = 0; row <= 55; row++) codec_row(row, 272, 16, reads_below, reads);
+    stream_end();
+    if (rng_fch_window_first[0] != 9'd39 || rng_fch_window_first[1] != 9'd19) begin
+      fail($sformatf(
+           "windows at %0d/%0d before the intra rows, expected 39/19",
+           rng_fch_window_first[0],
+           rng_fch_window_first[1]
+           ));
+    end
+
+    // The prefetcher has walked both windows, each row with one record
+    free_rows(0, 38, free_cycles);
+    free_rows(1, 18, free_cycles);
+    total = 0;
+    for (int row = 39; row < 79; row++) begin
+      alloc(0, row, 6, sector);
+      total += 6;
+    end
+    for (int row = 19; row < 39; row++) alloc(1, row, 2, sector);
+
+    // Codec rows 100 to 271 resume far below both windows
+    reads_below = '{0, 0};
+    reads = '{0, 0};
+    for (int row = 100; row < 272; row++) codec_row(row, 272, 16, reads_below, reads);
+    stream_end();
+    $display("  after row 100: luma %0d of %0d reads below the window, chroma %0d of %0d",
+             reads_below[0], reads[0], reads_below[1], reads[1]);
+    if (reads_below[0] != BELOW_RUN || reads_below[1] != BELOW_RUN) begin
+      fail($sformatf(
+           "%0d luma and %0d chroma reads below the window, expected %0d each",
+           reads_below[0],
+           reads_below[1],
+           BELOW_RUN
+           ));
+    end
+    if (rng_fch_window_first[0] != 9'd239 || rng_fch_window_first[1] != 9'd119) begin
+      fail($sformatf(
+           "windows at %0d/%0d at the frame end, expected 239/119",
+           rng_fch_window_first[0],
+           rng_fch_window_first[1]
+           ));
+    end
+
+    // Skipped rows retire with the rest, one row per cycle from the tail
+    free_before = dut.u_alloc.free_q[0];
+    free_rows(0, int'(rng_fch_window_first[0]) - 1, free_cycles);
+    if (free_cycles != 239 - 39) fail($sformatf("luma free took %0d cycles", free_cycles));
+    if (rng_fch_tail_row[0] != 9'd239) fail($sformatf("luma tail at %0d", rng_fch_tail_row[0]));
+    if (dut.u_alloc.free_q[0] != free_before + (SECTOR_W + 1)'(total)) begin
+      fail($sformatf(
+           "luma free count %0d after the skip, expected %0d",
+           dut.u_alloc.free_q[0],
+           free_before + (SECTOR_W + 1)'(total)
+           ));
+    end
+    if (dut.u_alloc.free_q[0] != 14'd1024) fail("luma region not empty after the skip");
+    free_rows(1, int'(rng_fch_window_first[1]) - 1, free_cycles);
+    if (rng_fch_tail_row[1] != 9'd119) fail($sformatf("chroma tail at %0d", rng_fch_tail_row[1]));
+    if (dut.u_alloc.free_q[1] != 14'(RING_SECTORS - 1024)) begin
+      fail("chroma region not empty after the skip");
+    end
+    stream_check = 1'b0;
+  endtask
+
+  // Random demand and plain reads around both windows
+  task automatic test_window_random(input int reads);
+    int rows[2];
+    longint results_before;
+
+    $display("test_window_random reads %0d", reads);
+    skips_model = 0;
+    results_before = stream_results;
+    for (int job = 0; job < 4; job++) begin
+      int size[2];
+      int keep[2];
+      size[0] = $urandom_range(8, 64);
+      size[1] = $urandom_range(4, 32);
+      keep[0] = $urandom_range(0, size[0] - 1);
+      keep[1] = $urandom_range(0, size[1] - 1);
+      start_job(1024, size[0], size[1], keep[0], keep[1]);
+      stream_check = 1'b1;
+      rows = '{LUMA_ROWS_MAX, LUMA_ROWS_MAX / 2};
+      for (int i = 0; i < reads / 4; i++) begin
+        int plane;
+        int first;
+        int row;
+        int pick;
+        plane = $urandom_range(1);
+        first = window_model[plane];
+        pick  = $urandom_range(99);
+        if (pick < 45) row = first + $urandom_range(0, size[plane] - 1);
+        else if (pick < 85) row = first + size[plane] + $urandom_range(0, size[plane]);
+        else row = first - $urandom_range(1, 8);
+        if (row < 0 || row >= rows[plane]) row = first;
+        stream_read(plane, row, $urandom_range(63), $urandom_range(99) < 90);
+      end
+      stream_end();
+      stream_check = 1'b0;
+    end
+    $display("  %0d index results checked, %0d skips", stream_results - results_before,
+             skips_model);
   endtask
 
   // Directed: index, forwarding and windows
@@ -811,6 +1053,8 @@ module tb_ring;
     repeat (2) @(posedge clk);
 
     test_index();
+    test_window_skip();
+    test_window_random(8000);
     test_region(0, 64, 3);
     test_region(1, RING_SECTORS - 96, 5);
     test_reset();
