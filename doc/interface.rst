@@ -53,20 +53,22 @@ present. The interconnect must tie them off.
 Aperture
 --------
 
-The codec sees the frames through a 32 MiB aperture. Address bits above bit
-24 are ignored. The fields are placed at fixed bits:
+The codec sees the frames through a 32 MiB aperture, and address bit 25
+carries the parity of the frame that an access belongs to. Address bits above
+bit 25 are ignored. The fields are placed at fixed bits:
 
-============  =========================  ====================================
-Bits          8-bit job (NV12)           10-bit job (P010)
-============  =========================  ====================================
-24            Surface (0 target, 1 reference)
-23            Plane (0 luma, 1 chroma)
-22:14         Tile row
-13            Must be zero               Tile column bit 5
-12:8          Tile column bits 5 to 1    Tile column bits 4 to 0
-7             Tile column bit 0          Byte within tile bit 7
-6:0           Byte within tile           Byte within tile bits 6 to 0
-============  =========================  ====================================
+========  =================================  =================================
+Bits      8-bit job (NV12)                   10-bit job (P010)
+========  =================================  =================================
+25        Frame parity                       Frame parity
+24        Surface (0 target, 1 reference)    Surface (0 target, 1 reference)
+23        Plane (0 luma, 1 chroma)           Plane (0 luma, 1 chroma)
+22:14     Tile row                           Tile row
+13        Must be zero                       Tile column bit 5
+12:8      Tile column bits 5 to 1            Tile column bits 4 to 0
+7         Tile column bit 0                  Byte within tile bit 7
+6:0       Byte within tile                   Byte within tile bits 6 to 0
+========  =================================  =================================
 
 A tile is 128 bytes at 8 bits and 256 bytes in P010. Row ``r`` of a tile
 starts at byte ``32r`` (8-bit) or ``64r`` (P010). A luma tile row holds 32
@@ -78,6 +80,34 @@ Writes go to the target surface and reads to the reference surface. A frame is
 ``width_tiles`` tiles wide (1 to 64) and ``height_rows`` luma tile rows high
 (1 to 512, even). The chroma plane has ``height_rows / 2`` tile rows of the
 same width.
+
+Software gives every job a frame parity in ``FORMAT.frame_parity`` and flips
+it from one job to the next. The codec sets bit 25 of every read and write to
+the parity of the frame it is coding. The aperture compares the bit with the
+active job's parity when it sees the address, and that decides what happens to
+the burst. The frame counts as written once every target tile has been written
+or rejected at least once (see Jobs).
+
+===========================  =========  =======================================
+Active job                   Bit 25     Outcome
+===========================  =========  =======================================
+Frame not yet written        Equal      Served by the burst rules below
+Frame not yet written        Differs    SLVERR, as a late access of the
+                                        previous frame
+Frame written                Equal      Served by the burst rules below, and
+                                        the job completes only after it
+Frame written                Differs    Held (AWREADY or ARREADY low) until
+                                        the job completes, then decided again
+                                        against the next job
+None, or aborting            Either     SLVERR
+===========================  =========  =======================================
+
+A burst refused this way touches nothing. A write's data is dropped, no tile
+is invalidated, the bitmap is not updated and no fault is logged. A read
+returns ``len + 1`` beats of zeros with SLVERR and adds one to the
+illegal-read counter. Every burst is also held while the bitmap is cleared at
+job start and in the two cycles before a job completes, so that no burst is
+taken across the switch.
 
 Burst rules
 -----------
@@ -91,16 +121,16 @@ A codec burst is legal when all of the following hold:
   height of its plane,
 * a write uses the target surface and sets every strobe of every beat, and a
   read uses the reference surface,
-* a job is active and not aborting.
+* a job is active and not aborting, and bit 25 equals its frame parity.
 
 A legal write is compressed tile by tile. Its B response (OKAY) is given once
-its last tile sits in the compressor's input buffer. An illegal write is
-answered with SLVERR after its last beat. Its data is dropped, each tile of
-the frame that it touched is invalidated through the header path and a
-``partial_write`` fault is logged for the burst. A write whose strobes fail
-only in a later tile still answers SLVERR, and the earlier tiles of the same
-burst are invalidated after their records, so the last header written for
-each is invalid.
+its last tile sits in the compressor's input buffer. An illegal write that the
+job accepted (by the parity rule above) is answered with SLVERR after its last
+beat. Its data is dropped, each tile of the frame that it touched is
+invalidated through the header path and a ``partial_write`` fault is logged
+for the burst. A write whose strobes fail only in a later tile still answers
+SLVERR, and the earlier tiles of the same burst are invalidated after their
+records, so the last header written for each is invalid.
 
 A legal read returns ``len + 1`` beats, row by row within each tile and tile
 by tile. An illegal read returns ``len + 1`` beats of zeros with SLVERR, makes
@@ -132,9 +162,19 @@ A target tile written twice            Both records are written in order. The
                                        one's response, so the last write wins,
                                        and the header written last is the
                                        second one's.
-A tile written after every tile of     The AW handshake waits until the next
-the frame has been written             job is active (or is answered with
-                                       SLVERR when none is armed).
+A tile rewritten with the frame's own  Served by the same job, which completes
+parity after every tile has been       only after that record and its header
+written                                are written. This is how a rejected
+                                       last tile is repaired.
+An access of the next frame (other     The handshake waits until the job
+parity) after every tile of the frame  completes. The access is then served by
+has been written                       the next job, or answered with SLVERR
+                                       when no job is armed or the armed job
+                                       has the same parity as the old one.
+An access of the other parity while    SLVERR. It is taken as a late access of
+the frame is still being written       the previous frame, whose job has
+                                       completed, so nothing lands in the
+                                       running frame.
 Abort                                  New bursts get SLVERR, queued reads
                                        return concealment with SLVERR, and the
                                        abort ends once every DRAM access has
@@ -196,7 +236,9 @@ Registers
 ---------
 
 Registers are 32 bits wide on the APB port. Accesses take two cycles with no
-wait states. An access to an unmapped offset, a write to a read-only register
+wait states, except that PREADY stays low until the block's internal reset has
+been released, three cycles after ``rst_n`` rises. An access started in that
+time completes once PREADY rises. An access to an unmapped offset, a write to a read-only register
 or a read of a write-only register completes with PSLVERR and has no effect.
 Write strobes are honoured per byte.
 
@@ -206,7 +248,9 @@ Offset   Name                Access  Fields
 0x000    ``ID``              RO      ``0xBDF0_0001``
 0x004    ``CTRL``            WO      bit 0 ``arm``, bit 1 ``abort``
 0x008    ``STATUS``          RO      bit 0 ``active``, bit 1 ``armed``, bit 2
-                                     ``drain``, bit 3 ``aborting``
+                                     ``drain``, bit 3 ``aborting``, bit 4
+                                     ``parity`` (the active job's frame
+                                     parity, 0 when no job is active)
 0x00C    ``IRQ_STATUS``      W1C     bit 0 ``job_done``, bit 1
                                      ``fault_logged``, bit 2 ``abort_done``,
                                      bit 3 ``log_overflow``
@@ -218,7 +262,8 @@ Offset   Name                Access  Fields
 0x024    ``STALE_COUNT``     RO      Stale DRAM read responses dropped
 0x028    ``ILLEGAL_READS``   RO      Codec reads answered with SLVERR
 0x040    ``FORMAT``          RW      bit 0 ``depth10``, bit 1
-                                     ``conceal_slverr``
+                                     ``conceal_slverr``, bit 2
+                                     ``frame_parity``
 0x044    ``FRAME``           RW      bits 6:0 ``width_tiles``, bits 25:16
                                      ``height_rows``
 0x048    ``TAGS``            RW      bits 7:0 ``target_tag``, bits 15:8
@@ -276,11 +321,24 @@ tile has been written or rejected at least once (the written-tile bitmap is
 full), every data and header write has been acknowledged, every codec read
 has been returned and every DRAM read has ended. ``STATUS.drain`` is set from
 the moment the bitmap is full until the job completes. While it is set the
-aperture holds AWREADY and ARREADY low, because the codec's next accesses
-belong to the next frame. If no shadow is armed when the job completes, the
-block becomes idle and later codec accesses are answered with SLVERR.
+aperture still serves accesses of the job's own parity, so the codec can
+repeat a rejected tile or rewrite one, and every such access keeps the job
+running until it has been written. Accesses of the other parity are held,
+because they belong to the next frame. If no shadow is armed when the job
+completes, the block becomes idle and the held and later codec accesses are
+answered with SLVERR.
+
+The codec must not issue any access of frame N+1 before it has received the
+response of every write of frame N. A held access blocks every later access
+on its channel, because AXI takes addresses in order. An access of frame N+1
+that arrives while frame N is still being written cannot be told from a late
+access of frame N-1, which has the same parity, and is answered with SLVERR.
+Likewise a repeat of frame N that arrives after its job has completed, while
+frame N+1 is still being written, is answered with SLVERR and never reaches
+frame N+1.
 
 At job start the ring, the tile index and the header cache are emptied, the
-windows start at row 0 and the bitmap is cleared.
+windows start at row 0 and the bitmap is cleared. Clearing the bitmap takes
+768 cycles, and every codec access is held meanwhile.
 
 The interrupt is ``|(IRQ_STATUS & IRQ_MASK)``.

@@ -38,6 +38,10 @@
 
 #define BDN_ID_VALUE           0xBDF00001u
 
+/* Codec aperture address bit that carries the frame parity */
+#define BDN_APT_PARITY_SHIFT   25
+#define BDN_APT_PARITY         (1u << BDN_APT_PARITY_SHIFT)
+
 /* CTRL */
 #define BDN_CTRL_ARM           (1u << 0)
 #define BDN_CTRL_ABORT         (1u << 1)
@@ -47,6 +51,7 @@
 #define BDN_STATUS_ARMED       (1u << 1)
 #define BDN_STATUS_DRAIN       (1u << 2)
 #define BDN_STATUS_ABORTING    (1u << 3)
+#define BDN_STATUS_PARITY      (1u << 4)
 
 /* IRQ_STATUS (write one to clear) and IRQ_MASK */
 #define BDN_IRQ_JOB_DONE       (1u << 0)
@@ -87,6 +92,7 @@
 /* FORMAT */
 #define BDN_FORMAT_DEPTH10         (1u << 0)
 #define BDN_FORMAT_CONCEAL_SLVERR  (1u << 1)
+#define BDN_FORMAT_FRAME_PARITY    (1u << 2)
 
 /* FRAME */
 #define BDN_FRAME_WIDTH_SHIFT      0

@@ -8,6 +8,8 @@ module bdn_aperture_check
 (
     input logic                                            clk,
     input logic                                            rst_n,
+    input logic                                            s_axi_awvalid,
+    input logic                                            s_axi_awparity,
     input logic                                            s_axi_awready,
     input logic                                            s_axi_wvalid,
     input logic                                            s_axi_wready,
@@ -16,6 +18,8 @@ module bdn_aperture_check
     input logic          [                            1:0] s_axi_bresp,
     input logic                                            s_axi_bvalid,
     input logic                                            s_axi_bready,
+    input logic                                            s_axi_arvalid,
+    input logic                                            s_axi_arparity,
     input logic                                            s_axi_arready,
     input logic          [                 CODEC_ID_W-1:0] s_axi_rid,
     input logic          [                 AXI_DATA_W-1:0] s_axi_rdata,
@@ -26,6 +30,9 @@ module bdn_aperture_check
     input logic                                            depth10,
     input logic                                            job_apt_accept,
     input logic                                            job_apt_hold,
+    input logic                                            job_apt_parity,
+    input logic                                            write_accept,
+    input logic                                            read_legal,
     input logic                                            apt_cmp_valid,
     input tile_xfer_t                                      apt_cmp_xfer,
     input logic                                            cmp_apt_ready,
@@ -43,6 +50,14 @@ module bdn_aperture_check
     input logic          [$clog2(READS_OUTSTANDING+1)-1:0] read_outstanding,
     input logic          [$clog2(READS_OUTSTANDING+1)-1:0] route_count
 );
+
+  // A reset that is already low at time zero gives the simulator no edge to
+  // act on, so the reset checks start from the second edge in reset
+  /* verilator lint_off PROCASSINIT */
+  logic reset_held_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge clk) reset_held_q <= !rst_n;
 
   logic [2:0] xfer_count_q;
   logic [DECOMPRESSORS-1:0][3:0] dcp_beat_q;
@@ -66,7 +81,7 @@ module bdn_aperture_check
 
   // Reset
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !s_axi_bvalid && !s_axi_rvalid && !apt_cmp_valid &&
+  assert property (@(posedge clk) !rst_n && reset_held_q |-> !s_axi_bvalid && !s_axi_rvalid && !apt_cmp_valid &&
                    !apt_fch_valid && !apt_job_fault_valid && !s_axi_awready && !s_axi_wready &&
                    !s_axi_arready);
 
@@ -99,12 +114,30 @@ module bdn_aperture_check
       apt_job_fault
   ));
 
-  // Job state
+  // Job state and frame parity
   a_hold_blocks :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   job_apt_hold |-> !s_axi_awready && !s_axi_arready);
-  a_accept_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) !(job_apt_accept && job_apt_hold));
+                   job_apt_hold && !job_apt_accept |-> !s_axi_awready && !s_axi_arready);
+  a_hold_other_aw :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   job_apt_hold && s_axi_awvalid && s_axi_awparity != job_apt_parity |->
+                   !s_axi_awready);
+  a_hold_other_ar :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   job_apt_hold && s_axi_arvalid && s_axi_arparity != job_apt_parity |->
+                   !s_axi_arready);
+  a_refuse_other_aw :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s_axi_awvalid && s_axi_awready && s_axi_awparity != job_apt_parity |->
+                   !write_accept);
+  a_refuse_other_ar :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s_axi_arvalid && s_axi_arready && s_axi_arparity != job_apt_parity |->
+                   !read_legal);
+  a_accept_own_aw :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s_axi_awvalid && s_axi_awready |->
+                   write_accept == (job_apt_accept && s_axi_awparity == job_apt_parity));
 
   // Compressor transfers: eight per data tile, one per invalidation
   a_xfer_shape :
@@ -141,6 +174,8 @@ endmodule
 bind bdn_aperture bdn_aperture_check u_aperture_check (
     .clk                (clk),
     .rst_n              (rst_n),
+    .s_axi_awvalid      (s_axi_awvalid),
+    .s_axi_awparity     (s_axi_awaddr[APT_PARITY_BIT]),
     .s_axi_awready      (s_axi_awready),
     .s_axi_wvalid       (s_axi_wvalid),
     .s_axi_wready       (s_axi_wready),
@@ -149,6 +184,8 @@ bind bdn_aperture bdn_aperture_check u_aperture_check (
     .s_axi_bresp        (s_axi_bresp),
     .s_axi_bvalid       (s_axi_bvalid),
     .s_axi_bready       (s_axi_bready),
+    .s_axi_arvalid      (s_axi_arvalid),
+    .s_axi_arparity     (s_axi_araddr[APT_PARITY_BIT]),
     .s_axi_arready      (s_axi_arready),
     .s_axi_rid          (s_axi_rid),
     .s_axi_rdata        (s_axi_rdata),
@@ -159,6 +196,9 @@ bind bdn_aperture bdn_aperture_check u_aperture_check (
     .depth10            (job_desc.depth10),
     .job_apt_accept     (job_apt_accept),
     .job_apt_hold       (job_apt_hold),
+    .job_apt_parity     (job_apt_parity),
+    .write_accept       (u_write.aw_push_entry.accept),
+    .read_legal         (u_read.burst_push_entry.legal),
     .apt_cmp_valid      (apt_cmp_valid),
     .apt_cmp_xfer       (apt_cmp_xfer),
     .cmp_apt_ready      (cmp_apt_ready),

@@ -18,6 +18,8 @@ module bdn_job_ctrl_check
     input logic                          job_start,
     input logic                          job_apt_accept,
     input logic                          job_apt_hold,
+    input logic                          job_apt_parity,
+    input logic                          complete,
     input logic                          job_drain,
     input logic                          job_abort,
     input logic      [3+DECOMPRESSORS:0] fault_valid,
@@ -30,9 +32,17 @@ module bdn_job_ctrl_check
     input logic                          bitmap_full
 );
 
+  // A reset that is already low at time zero gives the simulator no edge to
+  // act on, so the reset checks start from the second edge in reset
+  /* verilator lint_off PROCASSINIT */
+  logic reset_held_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge clk) reset_held_q <= !rst_n;
+
   // APB
   a_pready_reset :
-  assert property (@(posedge clk) !rst_n |-> !pready);
+  assert property (@(posedge clk) !rst_n && reset_held_q |-> !pready);
   a_pready :
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> pready);
   a_pslverr_access :
@@ -51,15 +61,31 @@ module bdn_job_ctrl_check
   assert property (@(posedge clk) disable iff (!rst_n) job_active && !job_start |-> $stable(
       job_desc
   ));
-  a_accept_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) !(job_apt_accept && job_apt_hold));
   a_accept_active :
   assert property (@(posedge clk) disable iff (!rst_n) job_apt_accept |-> job_active && !job_abort);
+  a_hold_active :
+  assert property (@(posedge clk) disable iff (!rst_n) job_apt_hold |-> job_active && !job_abort);
+  a_parity_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) job_active && !job_start |-> $stable(
+      job_apt_parity
+  ));
   a_drain_active :
   assert property (@(posedge clk) disable iff (!rst_n) job_drain |-> job_active);
   a_sweep_holds :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   job_active && !job_abort && bitmap_sweeping |-> job_apt_hold);
+                   job_active && !job_abort && bitmap_sweeping |-> job_apt_hold && !job_apt_accept);
+
+  // Next frame held once this one is written
+  a_full_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   job_active && !job_abort && bitmap_full |-> job_apt_hold);
+
+  // No burst taken in the completing cycle or the one before
+  a_closed_at_complete :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   complete |-> !job_apt_accept && job_apt_hold && $past(
+      !job_apt_accept && job_apt_hold
+  ));
 
   // Bitmap never counts past the frame
   a_count_bound :
@@ -88,6 +114,8 @@ bind bdn_job_ctrl bdn_job_ctrl_check u_job_ctrl_check (
     .job_start      (job_start),
     .job_apt_accept (job_apt_accept),
     .job_apt_hold   (job_apt_hold),
+    .job_apt_parity (job_apt_parity),
+    .complete       (complete),
     .job_drain      (job_drain),
     .job_abort      (job_abort),
     .fault_valid    (fault_valid),

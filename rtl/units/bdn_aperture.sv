@@ -1,5 +1,8 @@
 // Codec AXI4 slave aperture, a write half toward the compressor and a read
-// half toward the fetch engine and the decompressors
+// half toward the fetch engine and the decompressors. Address bit 25 names
+// the frame parity of each burst, and each half sees the job as accepting,
+// holding or refusing that burst depending on whether it matches the active
+// job's parity.
 
 module bdn_aperture
   import bdn_pkg::*;
@@ -38,6 +41,7 @@ module bdn_aperture
     input  job_desc_t                         job_desc,
     input  logic                              job_apt_accept,
     input  logic                              job_apt_hold,
+    input  logic                              job_apt_parity,
     output logic                              apt_cmp_valid,
     output tile_xfer_t                        apt_cmp_xfer,
     input  logic                              cmp_apt_ready,
@@ -58,14 +62,32 @@ module bdn_aperture
     output logic                              apt_job_idle
 );
 
+  localparam int unsigned APT_PARITY_BIT = 25;
+
   logic write_idle;
   logic read_idle;
+
+  // Job state per burst
+  logic write_own;
+  logic write_accept;
+  logic write_hold;
+  logic read_own;
+  logic read_accept;
+  logic read_hold;
 
   // WLAST is redundant with the AW length, the checker compares them
   /* verilator lint_off UNUSEDSIGNAL */
   logic wlast_unused;
   /* verilator lint_on UNUSEDSIGNAL */
   assign wlast_unused = s_axi_wlast;
+
+  // Job state per burst
+  assign write_own = (s_axi_awaddr[APT_PARITY_BIT] == job_apt_parity);
+  assign write_accept = job_apt_accept && write_own;
+  assign write_hold = job_apt_hold && !write_accept;
+  assign read_own = (s_axi_araddr[APT_PARITY_BIT] == job_apt_parity);
+  assign read_accept = job_apt_accept && read_own;
+  assign read_hold = job_apt_hold && !read_accept;
 
   bdn_aperture_write u_write (
       .clk                (clk),
@@ -86,8 +108,8 @@ module bdn_aperture
       .s_axi_bvalid       (s_axi_bvalid),
       .s_axi_bready       (s_axi_bready),
       .job_desc           (job_desc),
-      .job_apt_accept     (job_apt_accept),
-      .job_apt_hold       (job_apt_hold),
+      .burst_accept       (write_accept),
+      .burst_hold         (write_hold),
       .apt_cmp_valid      (apt_cmp_valid),
       .apt_cmp_xfer       (apt_cmp_xfer),
       .cmp_apt_ready      (cmp_apt_ready),
@@ -116,8 +138,8 @@ module bdn_aperture
       .s_axi_rvalid        (s_axi_rvalid),
       .s_axi_rready        (s_axi_rready),
       .job_desc            (job_desc),
-      .job_apt_accept      (job_apt_accept),
-      .job_apt_hold        (job_apt_hold),
+      .burst_accept        (read_accept),
+      .burst_hold          (read_hold),
       .apt_fch_valid       (apt_fch_valid),
       .apt_fch_pos         (apt_fch_pos),
       .fch_apt_ready       (fch_apt_ready),

@@ -28,8 +28,8 @@ module bdn_aperture_read
     // Only the frame fields are used here
     input  job_desc_t                      job_desc,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                           job_apt_accept,
-    input  logic                           job_apt_hold,
+    input  logic                           burst_accept,
+    input  logic                           burst_hold,
     output logic                           apt_fch_valid,
     output tile_pos_t                      apt_fch_pos,
     input  logic                           fch_apt_ready,
@@ -142,11 +142,11 @@ module bdn_aperture_read
   assign ar_tiles = job_desc.depth10 ? 6'(s_axi_arlen[7:4]) + 1'b1 : 6'(s_axi_arlen[7:3]) + 1'b1;
   assign ar_plane_rows = ar_plane ? {1'b0, job_desc.height_rows[ROW_W:1]} : job_desc.height_rows;
   assign ar_end_tile = {1'b0, ar_start_tile} + 8'(ar_tiles);
-  assign ar_legal = job_apt_accept && ar_surface && ({1'b0, ar_row} < ar_plane_rows) &&
+  assign ar_legal = burst_accept && ar_surface && ({1'b0, ar_row} < ar_plane_rows) &&
       (s_axi_arburst == AXI_BURST_INCR) && (s_axi_arsize == AXI_SIZE_16) &&
       ar_tile_aligned && ar_len_ok && (ar_end_tile <= {1'b0, job_desc.width_tiles});
 
-  assign s_axi_arready = awake_q && burst_push_ready && split_push_ready && !job_apt_hold;
+  assign s_axi_arready = awake_q && burst_push_ready && split_push_ready && !burst_hold;
   assign ar_fire = s_axi_arvalid && s_axi_arready;
 
   assign burst_push_entry = '{

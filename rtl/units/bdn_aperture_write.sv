@@ -32,8 +32,8 @@ module bdn_aperture_write
     // Only the frame fields are used here
     input  job_desc_t                      job_desc,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                           job_apt_accept,
-    input  logic                           job_apt_hold,
+    input  logic                           burst_accept,
+    input  logic                           burst_hold,
     output logic                           apt_cmp_valid,
     output tile_xfer_t                     apt_cmp_xfer,
     input  logic                           cmp_apt_ready,
@@ -206,14 +206,14 @@ module bdn_aperture_write
   end
 
   // Address queue
-  assign s_axi_awready = awake_q && aw_push_ready && !job_apt_hold;
+  assign s_axi_awready = awake_q && aw_push_ready && !burst_hold;
   assign aw_push_entry = '{
           id: s_axi_awid,
           addr: s_axi_awaddr[APT_SURFACE_BIT:0],
           len: s_axi_awlen,
           size: s_axi_awsize,
           burst: s_axi_awburst,
-          accept: job_apt_accept
+          accept: burst_accept
       };
 
   bdn_fifo #(

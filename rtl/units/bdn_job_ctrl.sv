@@ -1,8 +1,11 @@
 // Job control and error log. An armed shadow descriptor becomes the active
 // job when no job runs, or in the cycle the running job completes, which is
 // when its written-tile bitmap is full and every unit has been idle for two
-// cycles. Abort stops new work and ends once every unit is idle. Faults from
-// all units are merged into one log that software pops through FAULT_LOG.
+// cycles. Each job carries a frame parity that the aperture compares with
+// address bit 25, so accesses of the next frame wait and late repeats of a
+// finished frame are refused. Abort stops new work and ends once every unit
+// is idle. Faults from all units are merged into one log that software pops
+// through FAULT_LOG.
 
 module bdn_job_ctrl
   import bdn_pkg::*;
@@ -28,6 +31,7 @@ module bdn_job_ctrl
     output logic                              job_start,
     output logic                              job_apt_accept,
     output logic                              job_apt_hold,
+    output logic                              job_apt_parity,
     output logic                              job_drain,
     output logic                              job_abort,
     input  logic                              apt_job_tile_valid,
@@ -66,14 +70,18 @@ module bdn_job_ctrl
   logic aborting_q;
   logic start_q;
   job_desc_t active_desc_q;
+  logic active_parity_q;
   logic [1:0] idle_q;
   logic settled;
+  logic closable;
+  logic [1:0] closing_q;
   logic complete;
   logic abort_done;
   logic start_now;
 
   // Register file
   job_desc_t shadow_desc;
+  logic shadow_parity;
   logic ctrl_arm;
   logic ctrl_abort;
 
@@ -101,10 +109,21 @@ module bdn_job_ctrl
       };
   end
 
-  assign settled = &idle_q;
-  assign complete = active_q && !aborting_q && !start_q && bitmap_full && settled;
+  assign settled  = &idle_q;
+  assign closable = active_q && !aborting_q && !ctrl_abort && !start_q && bitmap_full && settled;
+
+  // Own-parity bursts are still taken after the bitmap is full, and the idle
+  // flags are two cycles late, so a burst taken just before the switch would
+  // run under the next descriptor. We close the aperture first and complete
+  // only after it has been closed for two cycles.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) closing_q <= '0;
+    else closing_q <= {closing_q[0] && closable, closable};
+  end
+
+  assign complete   = closable && closing_q[1];
   assign abort_done = aborting_q && settled;
-  assign start_now = armed_q && !aborting_q && !ctrl_abort && (!active_q || complete);
+  assign start_now  = armed_q && !aborting_q && !ctrl_abort && (!active_q || complete);
 
   // Sequencing
   always_ff @(posedge clk or negedge rst_n) begin
@@ -133,8 +152,13 @@ module bdn_job_ctrl
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) active_desc_q <= '0;
-    else if (start_now) active_desc_q <= shadow_desc;
+    if (!rst_n) begin
+      active_desc_q   <= '0;
+      active_parity_q <= 1'b0;
+    end else if (start_now) begin
+      active_desc_q   <= shadow_desc;
+      active_parity_q <= shadow_parity;
+    end
   end
 
   // Outputs to the units
@@ -143,8 +167,13 @@ module bdn_job_ctrl
   assign job_start = start_q;
   assign job_abort = aborting_q;
   assign job_drain = active_q && bitmap_full;
-  assign job_apt_hold = active_q && !aborting_q && (bitmap_full || bitmap_sweeping);
-  assign job_apt_accept = active_q && !aborting_q && !bitmap_full && !bitmap_sweeping;
+  assign job_apt_parity = active_parity_q;
+
+  // Accept alone: own parity served, other parity refused as a late repeat.
+  // Accept and hold: the frame is written, other parity waits for its job.
+  // Hold alone: everything waits (bitmap sweep, closing).
+  assign job_apt_accept = active_q && !aborting_q && !bitmap_sweeping && !closing_q[0];
+  assign job_apt_hold = active_q && !aborting_q && (bitmap_full || bitmap_sweeping || closing_q[0]);
 
   bdn_job_bitmap u_bitmap (
       .clk               (clk),
@@ -202,13 +231,16 @@ module bdn_job_ctrl
       .pslverr            (pslverr),
       .irq                (irq),
       .shadow_desc        (shadow_desc),
+      .shadow_parity      (shadow_parity),
       .active_desc        (active_desc_q),
+      .active_parity      (active_parity_q),
       .ctrl_arm           (ctrl_arm),
       .ctrl_abort         (ctrl_abort),
       .status_active      (active_q),
       .status_armed       (armed_q),
       .status_drain       (job_drain),
       .status_aborting    (aborting_q),
+      .status_parity      (active_q && active_parity_q),
       .event_job_done     (complete),
       .event_abort_done   (abort_done),
       .event_fault_logged (log_pushed),

@@ -21,13 +21,16 @@ module bdn_job_regs
     output logic                             pslverr,
     output logic                             irq,
     output job_desc_t                        shadow_desc,
+    output logic                             shadow_parity,
     input  job_desc_t                        active_desc,
+    input  logic                             active_parity,
     output logic                             ctrl_arm,
     output logic                             ctrl_abort,
     input  logic                             status_active,
     input  logic                             status_armed,
     input  logic                             status_drain,
     input  logic                             status_aborting,
+    input  logic                             status_parity,
     input  logic                             event_job_done,
     input  logic                             event_abort_done,
     input  logic                             event_fault_logged,
@@ -59,14 +62,17 @@ module bdn_job_regs
   localparam logic [5:0] SHADOW_PAGE = 6'h01;
   localparam logic [5:0] ACTIVE_PAGE = 6'h03;
   localparam logic [3:0] DESC_HOLE = 4'h7;
+  localparam logic [3:0] DESC_FORMAT = 4'h0;
+  localparam int unsigned FORMAT_PARITY_BIT = 2;
 
-  // Descriptor register word by index inside its page
-  function automatic logic [APB_DATA_W-1:0] desc_word(input job_desc_t desc,
+  // Descriptor register word by index inside its page. The frame parity
+  // belongs to FORMAT but is held outside the descriptor struct.
+  function automatic logic [APB_DATA_W-1:0] desc_word(input job_desc_t desc, input logic parity,
                                                       input logic [3:0] index);
     logic [APB_DATA_W-1:0] word;
     word = '0;
     case (index)
-      4'h0: word = {30'd0, desc.conceal_slverr, desc.depth10};
+      4'h0: word = {29'd0, parity, desc.conceal_slverr, desc.depth10};
       4'h1: word = {6'd0, desc.height_rows, 9'd0, desc.width_tiles};
       4'h2: word = {16'd0, desc.reference_tag, desc.target_tag};
       4'h3: begin
@@ -160,6 +166,7 @@ module bdn_job_regs
   logic error_q;
   logic fault_read_q;
   job_desc_t shadow_q;
+  logic shadow_parity_q;
   logic [IRQ_BITS-1:0] irq_status_q;
   logic [IRQ_BITS-1:0] irq_mask_q;
   logic [IRQ_BITS-1:0] irq_set;
@@ -179,7 +186,9 @@ module bdn_job_regs
   assign desc_index = index[3:0];
   assign shadow_hit = (index[INDEX_W-1:4] == SHADOW_PAGE) && (desc_index != DESC_HOLE);
   assign active_hit = (index[INDEX_W-1:4] == ACTIVE_PAGE) && (desc_index != DESC_HOLE);
-  assign setup = psel && !penable;
+  // An access that started while the block was in reset is decoded again
+  // once it is out, before PREADY lets it complete
+  assign setup = psel && (!penable || !ready_q);
   assign access = psel && penable && ready_q;
 
   always_comb begin
@@ -192,7 +201,11 @@ module bdn_job_regs
         readable = 1'b0;
         writable = 1'b1;
       end
-      REG_STATUS: read_word = {28'd0, status_aborting, status_drain, status_armed, status_active};
+      REG_STATUS: begin
+        read_word = {
+          27'd0, status_parity, status_aborting, status_drain, status_armed, status_active
+        };
+      end
       REG_IRQ_STATUS: begin
         read_word = {28'd0, irq_status_q};
         writable  = 1'b1;
@@ -209,10 +222,10 @@ module bdn_job_regs
       REG_ILLEGAL_READS: read_word = illegal_count_q;
       default: begin
         if (shadow_hit) begin
-          read_word = desc_word(shadow_q, desc_index);
+          read_word = desc_word(shadow_q, shadow_parity_q, desc_index);
           writable  = 1'b1;
         end else if (active_hit) begin
-          read_word = desc_word(active_desc, desc_index);
+          read_word = desc_word(active_desc, active_parity, desc_index);
         end else begin
           readable = 1'b0;
         end
@@ -251,21 +264,28 @@ module bdn_job_regs
     for (int i = 0; i < APB_DATA_W / 8; i++) strobe_mask[8*i+:8] = {8{pstrb[i]}};
   end
 
-  assign merged_word = (desc_word(shadow_q, desc_index) & ~strobe_mask) | (pwdata & strobe_mask);
+  assign merged_word = (desc_word(
+      shadow_q, shadow_parity_q, desc_index
+  ) & ~strobe_mask) | (pwdata & strobe_mask);
   assign ctrl_arm = write_fire && (index == REG_CTRL) && pstrb[0] && pwdata[0];
   assign ctrl_abort = write_fire && (index == REG_CTRL) && pstrb[0] && pwdata[1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      shadow_q   <= '0;
+      shadow_q <= '0;
+      shadow_parity_q <= 1'b0;
       irq_mask_q <= '0;
     end else if (write_fire) begin
       if (shadow_hit) shadow_q <= desc_write(shadow_q, desc_index, merged_word);
+      if (shadow_hit && desc_index == DESC_FORMAT) begin
+        shadow_parity_q <= merged_word[FORMAT_PARITY_BIT];
+      end
       if (index == REG_IRQ_MASK && pstrb[0]) irq_mask_q <= pwdata[IRQ_BITS-1:0];
     end
   end
 
   assign shadow_desc = shadow_q;
+  assign shadow_parity = shadow_parity_q;
 
   // Interrupt
   assign irq_set = {event_log_overflow, event_abort_done, event_fault_logged, event_job_done};

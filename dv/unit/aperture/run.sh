@@ -6,7 +6,7 @@ build="$(cd "$root" && mkdir -p "${BUILD:-build}" && cd "${BUILD:-build}" && pwd
 mkdir -p "$build"
 export TMPDIR=/tmp
 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --top-module tb_apt_job --Mdir "$build/obj" --build-jobs 2 -j 2 \
+  --top-module tb_apt_job --Mdir "$build/obj" --build-jobs 2 -j 2 ${VERILATOR_COVERAGE_FLAGS:-} \
   "$root/rtl/bdn_pkg.sv" \
   "$root/rtl/lib/bdn_fifo.sv" \
   "$root/rtl/lib/bdn_skid.sv" \
@@ -25,5 +25,5 @@ verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   cat "$build/build.log"
   exit 3
 }
-"$build/obj/Vtb_apt_job" | tee "$build/run.log"
+"$build/obj/Vtb_apt_job" ${VERILATOR_COVERAGE_FLAGS:+"+verilator+coverage+file+$build/run.coverage.dat"} | tee "$build/run.log"
 grep -q '^PASS' "$build/run.log"

@@ -59,6 +59,7 @@ module tb_apt_job;
   logic job_start;
   logic job_apt_accept;
   logic job_apt_hold;
+  logic job_apt_parity;
   logic job_drain;
   logic job_abort;
   logic apt_cmp_valid;
@@ -95,6 +96,8 @@ module tb_apt_job;
   logic ecc_pulse;
   logic stale_pulse;
 
+  localparam int unsigned PARITY_BIT = 25;
+
   int errors = 0;
 
   bdn_job_ctrl u_job_ctrl (
@@ -116,6 +119,7 @@ module tb_apt_job;
       .job_start            (job_start),
       .job_apt_accept       (job_apt_accept),
       .job_apt_hold         (job_apt_hold),
+      .job_apt_parity       (job_apt_parity),
       .job_drain            (job_drain),
       .job_abort            (job_abort),
       .apt_job_tile_valid   (apt_job_tile_valid),
@@ -181,6 +185,7 @@ module tb_apt_job;
       .job_desc            (job_desc),
       .job_apt_accept      (job_apt_accept),
       .job_apt_hold        (job_apt_hold),
+      .job_apt_parity      (job_apt_parity),
       .apt_cmp_valid       (apt_cmp_valid),
       .apt_cmp_xfer        (apt_cmp_xfer),
       .cmp_apt_ready       (cmp_apt_ready),
@@ -336,9 +341,10 @@ module tb_apt_job;
 
   // Codec writes
   function automatic logic [31:0] tile_addr(input logic surface, input tile_pos_t pos,
-                                            input logic depth10);
+                                            input logic depth10, input logic parity = 1'b0);
     logic [31:0] addr;
     addr = '0;
+    addr[PARITY_BIT] = parity;
     addr[APT_SURFACE_BIT] = surface;
     addr[APT_PLANE_BIT] = pos.plane;
     addr[APT_PLANE_BIT-1:APT_ROW_LSB] = pos.row;
@@ -528,8 +534,8 @@ module tb_apt_job;
   endfunction
 
   task automatic setup_job(input logic depth10, input int width, input int height,
-                           input logic [7:0] tag);
-    apb_write(12'h040, {30'd0, 1'b0, depth10});
+                           input logic [7:0] tag, input logic parity = 1'b0);
+    apb_write(12'h040, {29'd0, parity, 1'b0, depth10});
     apb_write(12'h044, {6'd0, 10'(height), 9'd0, 7'(width)});
     apb_write(12'h048, {16'd0, 8'h5a, tag});
   endtask
@@ -883,6 +889,285 @@ module tb_apt_job;
     b_seen.delete();
   endtask
 
+  // Tiles as the compressor took them, with the target tag active at the time
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    tile_pos_t pos;
+    logic invalidate;
+  } cmp_tile_t;
+  cmp_tile_t cmp_tiles[$];
+
+  always @(posedge clk) begin
+    if (rst_n && apt_cmp_valid && cmp_apt_ready && apt_cmp_xfer.last) begin
+      cmp_tiles.push_back('{job_desc.target_tag, apt_cmp_xfer.pos, apt_cmp_xfer.invalidate});
+    end
+  end
+
+  task automatic expect_cmp_tile(input logic [TAG_W-1:0] tag, input tile_pos_t pos,
+                                 input logic invalidate);
+    cmp_tile_t seen;
+    cmp_tile_t expected;
+    int waited = 0;
+    expected = '{tag: tag, pos: pos, invalidate: invalidate};
+    while (cmp_tiles.size() == 0 && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (cmp_tiles.size() == 0) begin
+      fail($sformatf("tile %0h of frame %0h never reached the compressor", pos, tag));
+      return;
+    end
+    seen = cmp_tiles.pop_front();
+    if (seen != expected) begin
+      fail($sformatf(
+           "compressor took tile %0h inv %0b in frame %0h, expected tile %0h inv %0b in frame %0h",
+           seen.pos,
+           seen.invalidate,
+           seen.tag,
+           pos,
+           invalidate,
+           tag
+           ));
+    end
+  endtask
+
+  // AW with a bounded wait, the caller decides what a held AW means
+  task automatic send_aw(input logic [31:0] addr, input logic [7:0] len,
+                         input logic [CODEC_ID_W-1:0] id, input int limit, output logic accepted);
+    int waited = 0;
+    @(negedge clk);
+    awvalid = 1'b1;
+    awaddr = addr;
+    awlen = len;
+    awsize = AXI_SIZE_16;
+    awburst = AXI_BURST_INCR;
+    awid = id;
+    @(posedge clk);
+    while (!awready && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    accepted = awready;
+  endtask
+
+  task automatic finish_aw();
+    int waited = 0;
+    while (!awready && waited < 5000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!awready) fail("AW never accepted");
+    @(negedge clk);
+    awvalid = 1'b0;
+  endtask
+
+  task automatic send_w(input logic [AXI_DATA_W-1:0] data[], input int beats);
+    for (int beat = 0; beat < beats; beat++) begin
+      wvalid = 1'b1;
+      wdata  = data[beat];
+      wstrb  = '1;
+      wlast  = (beat == beats - 1);
+      do @(posedge clk); while (!wready);
+      @(negedge clk);
+    end
+    wvalid = 1'b0;
+    wlast  = 1'b0;
+  endtask
+
+  task automatic wait_job(input logic [TAG_W-1:0] tag);
+    int waited = 0;
+    while (!(job_apt_accept && job_desc.target_tag == tag) && waited < 5000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!(job_apt_accept && job_desc.target_tag == tag)) fail($sformatf("job %0h never ran", tag));
+  endtask
+
+  // A frame of three tiles whose last write is rejected, repeated by the
+  // codec once while the job drains and once after it completed. Without the
+  // frame parity the repeat lands in the next frame, fills its bitmap early
+  // and pushes that frame's own last tile into the frame after it.
+  task automatic frame_parity_case();
+    logic [AXI_DATA_W-1:0] data[];
+    logic [31:0] jobs;
+    logic [31:0] illegal;
+    logic accepted;
+
+    cmp_seen.delete();
+    cmp_tiles.delete();
+    b_seen.delete();
+    r_seen.delete();
+    apb_read(12'h014, jobs);
+    random_data(8, data);
+
+    // Frame N (parity 0) runs, frame N+1 (parity 1) is armed behind it
+    setup_job(1'b0, 1, 2, 8'h61, 1'b0);
+    apb_write(12'h004, 32'h1);
+    wait_job(8'h61);
+    setup_job(1'b0, 1, 2, 8'h62, 1'b1);
+    apb_write(12'h004, 32'h1);
+
+    // The units behind the aperture stay busy, as the write engine would
+    other_idle = 1'b0;
+    write_burst(tile_addr(1'b0, at(0, 0, 0), 1'b0, 1'b0), 8'd7, data, -1, 6'd50);
+    expect_b(AXI_RESP_OKAY);
+    write_burst(tile_addr(1'b0, at(1, 0, 0), 1'b0, 1'b0), 8'd7, data, -1, 6'd51);
+    expect_b(AXI_RESP_OKAY);
+    write_burst(tile_addr(1'b0, at(0, 1, 0), 1'b0, 1'b0), 8'd7, data, 3, 6'd52);
+    expect_b(AXI_RESP_SLVERR);
+    settle(4);
+    if (!job_drain) fail("bitmap of frame N not full after its rejected last tile");
+    expect_fault(at(0, 1, 0), 8'h61, CAUSE_PARTIAL_WRITE, 1'b0);
+
+    // Repeat while frame N drains: served by frame N
+    send_aw(tile_addr(1'b0, at(0, 1, 0), 1'b0, 1'b0), 8'd7, 6'd53, 100, accepted);
+    if (!accepted) fail("repeat of frame N's last tile held while frame N drains");
+    other_idle = 1'b1;
+    finish_aw();
+    send_w(data, 8);
+    expect_b(AXI_RESP_OKAY);
+    expect_cmp_tile(8'h61, at(0, 0, 0), 1'b0);
+    expect_cmp_tile(8'h61, at(1, 0, 0), 1'b0);
+    expect_cmp_tile(8'h61, at(0, 1, 0), 1'b1);
+    expect_cmp_tile(8'h61, at(0, 1, 0), 1'b0);
+
+    // Frame N+1 completes only with its own last tile
+    wait_job(8'h62);
+    apb_expect(12'h014, jobs + 32'd1);
+    apb_expect(12'h0C0, 32'h0000_0004);
+    write_burst(tile_addr(1'b0, at(0, 0, 0), 1'b0, 1'b1), 8'd7, data, -1, 6'd54);
+    expect_b(AXI_RESP_OKAY);
+    write_burst(tile_addr(1'b0, at(1, 0, 0), 1'b0, 1'b1), 8'd7, data, -1, 6'd55);
+    expect_b(AXI_RESP_OKAY);
+    settle(20);
+    apb_expect(12'h008, 32'h0000_0011);
+    apb_expect(12'h014, jobs + 32'd1);
+    expect_cmp_tile(8'h62, at(0, 0, 0), 1'b0);
+    expect_cmp_tile(8'h62, at(1, 0, 0), 1'b0);
+
+    // Frame N+2 (parity 0) armed, frame N+1's last write rejected, and the
+    // repeat arrives once frame N+2 runs
+    setup_job(1'b0, 1, 2, 8'h63, 1'b0);
+    apb_write(12'h004, 32'h1);
+    write_burst(tile_addr(1'b0, at(0, 1, 0), 1'b0, 1'b1), 8'd7, data, 5, 6'd56);
+    expect_b(AXI_RESP_SLVERR);
+    expect_cmp_tile(8'h62, at(0, 1, 0), 1'b1);
+    wait_job(8'h63);
+    apb_expect(12'h014, jobs + 32'd2);
+    expect_fault(at(0, 1, 0), 8'h62, CAUSE_PARTIAL_WRITE, 1'b0);
+    apb_read(12'h028, illegal);
+    write_burst(tile_addr(1'b0, at(0, 1, 0), 1'b0, 1'b1), 8'd7, data, -1, 6'd57);
+    expect_b(AXI_RESP_SLVERR);
+    read_burst(tile_addr(1'b1, at(0, 0, 0), 1'b0, 1'b1), 8'd7, 6'd58);
+    expect_error_read(8, 6'd58);
+    settle(8);
+    if (cmp_tiles.size() != 0) fail("repeat of a completed frame reached the compressor");
+    apb_expect(12'h018, 32'h0000_0000);
+    apb_expect(12'h028, illegal + 32'd1);
+
+    // Frame N+2 is written, then a legal rewrite and a read of its own
+    // parity are served while the next frame's AW waits
+    other_idle = 1'b0;
+    write_burst(tile_addr(1'b0, at(0, 0, 0), 1'b0, 1'b0), 8'd7, data, -1, 6'd59);
+    expect_b(AXI_RESP_OKAY);
+    write_burst(tile_addr(1'b0, at(1, 0, 0), 1'b0, 1'b0), 8'd7, data, -1, 6'd60);
+    expect_b(AXI_RESP_OKAY);
+    settle(20);
+    apb_expect(12'h008, 32'h0000_0001);
+    write_burst(tile_addr(1'b0, at(0, 1, 0), 1'b0, 1'b0), 8'd7, data, -1, 6'd61);
+    expect_b(AXI_RESP_OKAY);
+    settle(4);
+    apb_expect(12'h008, 32'h0000_0005);
+    write_burst(tile_addr(1'b0, at(0, 0, 0), 1'b0, 1'b0), 8'd7, data, -1, 6'd62);
+    expect_b(AXI_RESP_OKAY);
+    read_burst(tile_addr(1'b1, at(0, 0, 0), 1'b0, 1'b0), 8'd7, 6'd63);
+    expect_read_tiles(at(0, 0, 0), 1, 1'b0, 6'd63);
+    for (int n = 0; n < 4; n++) begin
+      tile_pos_t pos;
+      pos = (n == 0) ? at(0, 0, 0) : (n == 1) ? at(1, 0, 0) : (n == 2) ? at(0, 1, 0) : at(0, 0, 0);
+      expect_cmp_tile(8'h63, pos, 1'b0);
+    end
+    send_aw(tile_addr(1'b0, at(0, 0, 0), 1'b0, 1'b1), 8'd7, 6'd0, 100, accepted);
+    if (accepted) fail("AW of the next frame accepted while frame N+2 drains");
+    apb_expect(12'h014, jobs + 32'd2);
+
+    // No job is armed, so the held AW gets SLVERR once frame N+2 completes
+    other_idle = 1'b1;
+    finish_aw();
+    if (job_active) fail("held AW accepted while frame N+2 was active");
+    send_w(data, 8);
+    expect_b(AXI_RESP_SLVERR);
+    apb_expect(12'h014, jobs + 32'd3);
+    apb_expect(12'h008, 32'h0000_0000);
+    settle(8);
+    if (cmp_tiles.size() != 0) fail("held AW of a frame with no job reached the compressor");
+    cmp_seen.delete();
+    cmp_tiles.delete();
+    $display("frame parity case done");
+  endtask
+
+  // A rewrite of the frame's own parity at every distance from the frame's
+  // last response, across the job switch. It must land in its own frame or be
+  // refused, never in the next one.
+  task automatic frame_switch_sweep();
+    logic [AXI_DATA_W-1:0] data[];
+    logic [31:0] jobs;
+    int served = 0;
+
+    cmp_tiles.delete();
+    b_seen.delete();
+    apb_read(12'h014, jobs);
+    random_data(8, data);
+    setup_job(1'b0, 1, 2, 8'h80, 1'b0);
+    apb_write(12'h004, 32'h1);
+    wait_job(8'h80);
+
+    for (int delay = 0; delay < 12; delay++) begin
+      logic [TAG_W-1:0] tag;
+      logic parity;
+      int waited;
+      tag = 8'(8'h80 + delay);
+      parity = delay[0];
+      if (delay < 11) begin
+        setup_job(1'b0, 1, 2, 8'(tag + 1), !parity);
+        apb_write(12'h004, 32'h1);
+      end
+      write_burst(tile_addr(1'b0, at(0, 0, 0), 1'b0, parity), 8'd7, data, -1, 6'd1);
+      write_burst(tile_addr(1'b0, at(1, 0, 0), 1'b0, parity), 8'd7, data, -1, 6'd2);
+      write_burst(tile_addr(1'b0, at(0, 1, 0), 1'b0, parity), 8'd7, data, -1, 6'd3);
+      for (int n = 0; n < 3; n++) expect_b(AXI_RESP_OKAY);
+      repeat (delay) @(posedge clk);
+      write_burst(tile_addr(1'b0, at(0, 1, 0), 1'b0, parity), 8'd7, data, -1, 6'd4);
+
+      // A refused rewrite that met the next job's bitmap clear waits for it
+      waited = 0;
+      while (b_seen.size() == 0 && waited < 2000) begin
+        @(posedge clk);
+        waited++;
+      end
+      settle(4);
+      expect_cmp_tile(tag, at(0, 0, 0), 1'b0);
+      expect_cmp_tile(tag, at(1, 0, 0), 1'b0);
+      expect_cmp_tile(tag, at(0, 1, 0), 1'b0);
+      if (b_seen.size() == 0) begin
+        fail("no response to the rewrite");
+      end else if (b_seen[0][1:0] == AXI_RESP_OKAY) begin
+        served++;
+        expect_cmp_tile(tag, at(0, 1, 0), 1'b0);
+      end else if (cmp_tiles.size() != 0) begin
+        fail($sformatf("refused rewrite of frame %0h reached the compressor", tag));
+      end
+      if (b_seen.size() != 0) void'(b_seen.pop_front());
+      if (delay < 11) wait_job(8'(tag + 1));
+      settle(10);
+      apb_expect(12'h014, jobs + 32'(delay + 1));
+    end
+    if (served == 0 || served == 12) fail($sformatf("%0d of 12 rewrites served", served));
+    $display("frame switch sweep: %0d of 12 rewrites served by their own frame", served);
+    cmp_seen.delete();
+    cmp_tiles.delete();
+  endtask
+
   initial begin
     logic [AXI_DATA_W-1:0] data[];
     logic [AXI_DATA_W-1:0] last_data[];
@@ -1026,12 +1311,12 @@ module tb_apt_job;
     settle(4);
     for (int col = 0; col < 3; col++) expect_tile(at(1, 0, col), data, 8 * col, 1'b0);
     apb_expect(12'h008, 32'h0000_0001);
-    setup_job(1'b1, 2, 2, 8'h22);
+    setup_job(1'b1, 2, 2, 8'h22, 1'b1);
     apb_write(12'h004, 32'h1);
     apb_expect(12'h008, 32'h0000_0003);
 
-    // The last tile fills the bitmap, an AW in the next cycle must wait for
-    // the next job
+    // The last tile fills the bitmap, an AW of the next frame in the next
+    // cycle must wait for the next job
     random_data(8, last_data);
     random_data(16, data);
     write_burst(tile_addr(1'b0, at(0, 0, 2), 1'b0), 8'd7, last_data, -1, 6'd13);
@@ -1042,7 +1327,7 @@ module tb_apt_job;
     end
     @(negedge clk);
     awvalid = 1'b1;
-    awaddr = tile_addr(1'b0, at(0, 0, 0), 1'b1);
+    awaddr = tile_addr(1'b0, at(0, 0, 0), 1'b1, 1'b1);
     awlen = 8'd15;
     awsize = AXI_SIZE_16;
     awburst = AXI_BURST_INCR;
@@ -1062,7 +1347,8 @@ module tb_apt_job;
     expect_tile(at(0, 0, 2), last_data, 0, 1'b0);
     apb_expect(12'h014, 32'd1);
     apb_expect(12'h00C, 32'h0000_0001);
-    apb_expect(12'h008, 32'h0000_0001);
+    apb_expect(12'h008, 32'h0000_0011);
+    apb_expect(12'h0C0, 32'h0000_0005);
 
     // P010 tile data for the held AW
     for (int beat = 0; beat < 16; beat++) begin
@@ -1079,15 +1365,15 @@ module tb_apt_job;
     expect_tile(at(0, 0, 0), data, 0, 1'b1);
 
     // P010 read
-    read_burst(tile_addr(1'b1, at(0, 1, 0), 1'b1), 8'd31, 6'd20);
+    read_burst(tile_addr(1'b1, at(0, 1, 0), 1'b1, 1'b1), 8'd31, 6'd20);
     expect_read_tiles(at(0, 1, 0), 2, 1'b1, 6'd20);
 
     // Abort, then every burst is answered with SLVERR
     other_idle = 1'b0;
     apb_write(12'h004, 32'h2);
-    apb_expect(12'h008, 32'h0000_0009);
+    apb_expect(12'h008, 32'h0000_0019);
     random_data(16, data);
-    write_burst(tile_addr(1'b0, at(0, 1, 0), 1'b1), 8'd15, data, -1, 6'd21);
+    write_burst(tile_addr(1'b0, at(0, 1, 0), 1'b1, 1'b1), 8'd15, data, -1, 6'd21);
     expect_b(AXI_RESP_SLVERR);
     other_idle = 1'b1;
     settle(4);
@@ -1179,7 +1465,7 @@ module tb_apt_job;
     for (int n = 0; n < 3; n++) expect_b(AXI_RESP_OKAY);
     @(negedge clk);
     awvalid = 1'b1;
-    awaddr  = tile_addr(1'b0, at(0, 0, 0), 1'b0);
+    awaddr  = tile_addr(1'b0, at(0, 0, 0), 1'b0, 1'b1);
     awlen   = 8'd7;
     awsize  = AXI_SIZE_16;
     awburst = AXI_BURST_INCR;
@@ -1204,6 +1490,9 @@ module tb_apt_job;
     apb_expect(12'h008, 32'h0000_0000);
     settle(4);
     cmp_seen.delete();
+
+    frame_parity_case();
+    frame_switch_sweep();
 
     // A full log drops and counts
     apb_write(12'h00C, 32'hf);
