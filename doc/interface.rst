@@ -212,15 +212,15 @@ DRAM accesses
 
 All DRAM bursts are INCR with 16-byte beats and never cross a 4 KiB boundary.
 
-============================  ======  ====================================
-Access                        Beats   ID
-============================  ======  ====================================
-Record write                  2 to 12 ``{0, record entry (4), generation}``
-Header line write             1       ``{1, line slot (4), generation}``
-Header row read               8       ``{tracker (5), generation}``
-Miss header read              1       ``{tracker (5), generation}``
-Record read                   2 to 12 ``{tracker (5), generation}``
-============================  ======  ====================================
+============================  ========  ======================================
+Access                        Beats     ID
+============================  ========  ======================================
+Record write                  2 to 12   ``{0, record entry (4), generation}``
+Header line write             1         ``{1, line slot (4), generation}``
+Header row read               8         ``{tracker (5), generation}``
+Miss header read              1         ``{tracker (5), generation}``
+Record read                   2 to 12   ``{tracker (5), generation}``
+============================  ========  ======================================
 
 A header line covers eight consecutive tiles of one tile row (16 bytes) and
 its strobes are set for the headers it carries. At most 32 reads are
@@ -242,53 +242,53 @@ time completes once PREADY rises. An access to an unmapped offset, a write to a 
 or a read of a write-only register completes with PSLVERR and has no effect.
 Write strobes are honoured per byte.
 
-=======  ==================  ======  ==========================================
-Offset   Name                Access  Fields
-=======  ==================  ======  ==========================================
-0x000    ``ID``              RO      ``0xBDF0_0001``
-0x004    ``CTRL``            WO      bit 0 ``arm``, bit 1 ``abort``
-0x008    ``STATUS``          RO      bit 0 ``active``, bit 1 ``armed``, bit 2
-                                     ``drain``, bit 3 ``aborting``, bit 4
-                                     ``parity`` (the active job's frame
-                                     parity, 0 when no job is active)
-0x00C    ``IRQ_STATUS``      W1C     bit 0 ``job_done``, bit 1
-                                     ``fault_logged``, bit 2 ``abort_done``,
-                                     bit 3 ``log_overflow``
-0x010    ``IRQ_MASK``        RW      Same bits as ``IRQ_STATUS``, reset 0
-0x014    ``JOB_COUNT``       RO      Jobs completed since reset
-0x018    ``FAULT_LOG``       RO      Oldest fault record, removed by the read
-0x01C    ``FAULT_OVERFLOW``  RO      Fault records lost to a full log
-0x020    ``ECC_CORRECTED``   RO      Ring words corrected
-0x024    ``STALE_COUNT``     RO      Stale DRAM read responses dropped
-0x028    ``ILLEGAL_READS``   RO      Codec reads answered with SLVERR
-0x040    ``FORMAT``          RW      bit 0 ``depth10``, bit 1
-                                     ``conceal_slverr``, bit 2
-                                     ``frame_parity``
-0x044    ``FRAME``           RW      bits 6:0 ``width_tiles``, bits 25:16
-                                     ``height_rows``
-0x048    ``TAGS``            RW      bits 7:0 ``target_tag``, bits 15:8
-                                     ``reference_tag``
-0x04C    ``WINDOW``          RW      bits 6:0 luma ``window_rows`` (1 to 64),
-                                     bits 14:8 luma ``trailing_rows``, bits
-                                     22:16 chroma ``window_rows`` (1 to 32),
-                                     bits 30:24 chroma ``trailing_rows``
-0x050    ``RING``            RW      bits 13:0 ``luma_sectors``, a multiple of
-                                     4 from 64 to 8,128
-0x054    ``TIMEOUT``         RW      bits 15:0 ``read_timeout``, bits 31:16
-                                     ``write_timeout``, in cycles
-0x058    ``CONCEAL``         RW      bits 9:0 ``conceal_y``, bits 19:10
-                                     ``conceal_cb``, bits 29:20 ``conceal_cr``
-0x060    ``TARGET_HEADER_Y`` RW      bits 27:0 base address bits 39:12
-0x064    ``TARGET_HEADER_C`` RW      As above
-0x068    ``TARGET_DATA_Y``   RW      As above
-0x06C    ``TARGET_DATA_C``   RW      As above
-0x070    ``REF_HEADER_Y``    RW      As above
-0x074    ``REF_HEADER_C``    RW      As above
-0x078    ``REF_DATA_Y``      RW      As above
-0x07C    ``REF_DATA_C``      RW      As above
-0x0C0    Active copy         RO      0x0C0 to 0x0FC mirror 0x040 to 0x07C
-                                     for the active job
-=======  ==================  ======  ==========================================
+=======  =====================  ======  ==========================================
+Offset   Name                   Access  Fields
+=======  =====================  ======  ==========================================
+0x000    ``ID``                 RO      ``0xBDF0_0001``
+0x004    ``CTRL``               WO      bit 0 ``arm``, bit 1 ``abort``
+0x008    ``STATUS``             RO      bit 0 ``active``, bit 1 ``armed``, bit 2
+                                        ``drain``, bit 3 ``aborting``, bit 4
+                                        ``parity`` (the active job's frame
+                                        parity, 0 when no job is active)
+0x00C    ``IRQ_STATUS``         W1C     bit 0 ``job_done``, bit 1
+                                        ``fault_logged``, bit 2 ``abort_done``,
+                                        bit 3 ``log_overflow``
+0x010    ``IRQ_MASK``           RW      Same bits as ``IRQ_STATUS``, reset 0
+0x014    ``JOB_COUNT``          RO      Jobs completed since reset
+0x018    ``FAULT_LOG``          RO      Oldest fault record, removed by the read
+0x01C    ``FAULT_OVERFLOW``     RO      Fault records lost to a full log
+0x020    ``ECC_CORRECTED``      RO      Ring words corrected
+0x024    ``STALE_COUNT``        RO      Stale DRAM read responses dropped
+0x028    ``ILLEGAL_READS``      RO      Codec reads answered with SLVERR
+0x040    ``FORMAT``             RW      bit 0 ``depth10``, bit 1
+                                        ``conceal_slverr``, bit 2
+                                        ``frame_parity``
+0x044    ``FRAME``              RW      bits 6:0 ``width_tiles``, bits 25:16
+                                        ``height_rows``
+0x048    ``TAGS``               RW      bits 7:0 ``target_tag``, bits 15:8
+                                        ``reference_tag``
+0x04C    ``WINDOW``             RW      bits 6:0 luma ``window_rows`` (1 to 64),
+                                        bits 14:8 luma ``trailing_rows``, bits
+                                        22:16 chroma ``window_rows`` (1 to 32),
+                                        bits 30:24 chroma ``trailing_rows``
+0x050    ``RING``               RW      bits 13:0 ``luma_sectors``, a multiple of
+                                        4 from 64 to 8,128
+0x054    ``TIMEOUT``            RW      bits 15:0 ``read_timeout``, bits 31:16
+                                        ``write_timeout``, in cycles
+0x058    ``CONCEAL``            RW      bits 9:0 ``conceal_y``, bits 19:10
+                                        ``conceal_cb``, bits 29:20 ``conceal_cr``
+0x060    ``TARGET_HEADER_Y``    RW      bits 27:0 base address bits 39:12
+0x064    ``TARGET_HEADER_C``    RW      As above
+0x068    ``TARGET_DATA_Y``      RW      As above
+0x06C    ``TARGET_DATA_C``      RW      As above
+0x070    ``REF_HEADER_Y``       RW      As above
+0x074    ``REF_HEADER_C``       RW      As above
+0x078    ``REF_DATA_Y``         RW      As above
+0x07C    ``REF_DATA_C``         RW      As above
+0x0C0    Active copy            RO      0x0C0 to 0x0FC mirror 0x040 to 0x07C
+                                        for the active job
+=======  =====================  ======  ==========================================
 
 Registers 0x040 to 0x07C form the shadow descriptor. Software writes it and
 then writes ``CTRL.arm``. The shadow becomes active at once when no job is

@@ -42,8 +42,11 @@ SKIP = re.compile(r"^\s*(//|localparam|parameter|import|module|input|output|type
 
 def unit_of(path):
     name = path.stem
-    for unit in ("aperture", "compressor", "write_engine", "header_mgr", "ring", "fetch",
-                 "decompressor", "job_ctrl"):
+    if name.startswith(("bdn_job_", "bdn_fault_log")):
+        return "job_ctrl"
+    if name.startswith("bdn_header_"):
+        return "header_mgr"
+    for unit in ("aperture", "compressor", "write_engine", "ring", "fetch", "decompressor"):
         if name.startswith("bdn_" + unit):
             return unit
     return None
@@ -92,7 +95,16 @@ def main():
         pool = [key for key, row in keys.items() if row[3] == kind]
         picked += shuffle(pool, args.seed)[: args.count // 2]
 
-    tests = {"compressor": "dv/unit/compressor/run.sh", "decompressor": "dv/unit/decompressor/run.sh"}
+    tests = {
+        "compressor": "dv/unit/compressor/run.sh",
+        "decompressor": "dv/unit/decompressor/run.sh",
+        "ring": "dv/unit/ring/run.sh",
+        "fetch": "dv/unit/fetch/run.sh",
+        "aperture": "dv/unit/aperture/run.sh",
+        "job_ctrl": "dv/unit/aperture/run.sh",
+        "write_engine": "dv/unit/write_engine/run.sh",
+        "header_mgr": "dv/unit/write_engine/run.sh",
+    }
     with TABLE.open("a" if existing else "w") as table:
         if not existing:
             table.write(HEADER)

@@ -2,12 +2,15 @@
 # Apply each mutant of mutants.tsv to a copy of the tree and run its test.
 # Usage: run.sh ci|all. In ci mode only the units listed in ci_units.txt run.
 # Test scripts exit 0 on pass, 1 on a failed check and 3 on a build error.
+# A build error or a time-out is reported as an error, never as a kill.
 set -uo pipefail
 mode=${1:-ci}
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
 waivers=$root/dv/mutants/waivers.tsv
-work=$root/build/mutants
+work=$root/${BUILD:-build}/mutants
+jobs=${MUTANT_JOBS:-4}
+rm -rf "$work"
 mkdir -p "$work"
 
 if [[ ! -s $table ]]; then
@@ -20,26 +23,17 @@ if [[ $mode == ci ]]; then
   units=$(grep -v '^#' "$root/dv/mutants/ci_units.txt" 2>/dev/null || true)
 fi
 
-killed=0
-survived=0
-waived=0
-errors=0
-ran=0
-while IFS=$'\t' read -r id unit file line class old new test; do
-  [[ $id == id ]] && continue
-  if [[ $mode == ci ]] && ! grep -qx "$unit" <<<"$units"; then
-    continue
-  fi
-  ran=$((ran + 1))
-  copy=$work/$id
-  rm -rf "$copy"
+# One mutant: copy the tree, change one line, run the row's test
+run_mutant() {
+  local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7
+  local copy=$work/$id
   mkdir -p "$copy"
   (cd "$root" && git ls-files -co --exclude-standard | grep -v '^build/' | tar -cf - -T -) | tar -xf - -C "$copy"
-  if ! python3 - "$copy/$file" "$line" "$old" "$new" <<'PY'
+  if ! python3 - "$copy/$file" "$line" "$old" "$new" <<'PY'; then
 import sys
 path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
 lines = open(path).read().split("\n")
-if lines[number - 1].strip() != old:
+if number > len(lines) or lines[number - 1].strip() != old:
     hits = [i for i, text in enumerate(lines) if text.strip() == old]
     if len(hits) != 1:
         sys.exit(f"line gone: {path}:{number}")
@@ -48,33 +42,55 @@ indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstr
 lines[number - 1] = indent + new
 open(path, "w").write("\n".join(lines))
 PY
-  then
-    echo "$id ERROR: could not apply"
-    errors=$((errors + 1))
-    continue
+    echo "error" > "$work/$id.result"
+    echo "$id ERROR: line gone, could not apply"
+    return
   fi
-  (cd "$copy" && BUILD=build timeout 900 bash $test > "$work/$id.log" 2>&1)
-  status=$?
+  (cd "$copy" && BUILD=build timeout 1200 bash $test > "$work/$id.log" 2>&1)
+  local status=$?
   if [[ $status -eq 1 ]]; then
+    echo "killed" > "$work/$id.result"
     echo "$id killed ($unit $file:$line) by $test"
-    killed=$((killed + 1))
   elif [[ $status -eq 0 ]]; then
     if [[ -f $waivers ]] && grep -q "^$id"$'\t' "$waivers"; then
+      echo "waived" > "$work/$id.result"
       echo "$id survived, waived: $(grep "^$id"$'\t' "$waivers" | cut -f2)"
-      waived=$((waived + 1))
     else
+      echo "survived" > "$work/$id.result"
       echo "$id SURVIVED ($unit $file:$line: $old -> $new) under $test"
-      survived=$((survived + 1))
     fi
   else
-    echo "$id ERROR: test exited $status (build error or time-out, not a kill), see $work/$id.log"
-    errors=$((errors + 1))
+    echo "error" > "$work/$id.result"
+    echo "$id ERROR: test exited $status (a build error or time-out, not a kill), see $work/$id.log"
   fi
-done < "$table"
+  rm -rf "$copy"
+}
+export -f run_mutant
+export work waivers root
 
-echo "mutants ($mode): $ran run, $killed killed, $survived survived, $waived waived, $errors errors"
-if [[ $ran -eq 0 && $mode == ci ]]; then
-  echo "mutants: no unit is listed for CI"
+ran=0
+while IFS=$'\t' read -r id unit file line class old new test; do
+  [[ $id == id ]] && continue
+  if [[ $mode == ci ]] && ! grep -qx "$unit" <<<"$units"; then
+    continue
+  fi
+  ran=$((ran + 1))
+  printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new" "$test"
+done < "$table" > "$work/queue"
+ran=$(tr -cd '\0' < "$work/queue" | wc -c)
+ran=$((ran / 7))
+
+xargs -0 -n 7 -P "$jobs" bash -c 'run_mutant "$@"' _ < "$work/queue"
+
+count() { cat "$work"/*.result 2>/dev/null | grep -cx "$1"; }
+killed=$(count killed)
+survived=$(count survived)
+waived=$(count waived)
+errors=$(count error)
+missing=$((ran - killed - survived - waived - errors))
+echo "mutants ($mode): $ran run, $killed killed, $survived survived, $waived waived, $errors errors, $missing without a result"
+if [[ $ran -eq 0 ]]; then
+  echo "mutants: no row selected"
   exit 1
 fi
-[[ $survived -eq 0 && $errors -eq 0 ]]
+[[ $survived -eq 0 && $errors -eq 0 && $missing -eq 0 ]]

@@ -37,7 +37,7 @@ run_one() {
   elif is_known "$name"; then
     verdict="PASS (listed as a known failure)"
   fi
-  grep -E '^(RESULT|MEASURE|pass|FAIL)' "$log" | sed "s/^/  $name: /"
+  grep -E '^(RESULT|MEASURE|pass|PASS|FAIL)|samples/clock|first-beat|samples per clock' "$log" | sed "s/^/  $name: /"
   summary+=("$(printf '%-28s %-34s %4ds' "$name" "$verdict" "$took")")
 }
 
@@ -47,6 +47,10 @@ case $mode in
     run_one model python3 dv/model/test_model.py
     run_one unit_compressor bash dv/unit/compressor/run.sh
     run_one unit_decompressor bash dv/unit/decompressor/run.sh
+    run_one unit_ring bash dv/unit/ring/run.sh
+    run_one unit_aperture bash dv/unit/aperture/run.sh
+    run_one unit_fetch bash dv/unit/fetch/run.sh
+    run_one unit_write_engine bash dv/unit/write_engine/run.sh
     while read -r test seed; do
       [[ -z $test || $test == \#* ]] && continue
       run_one "$test" bash dv/tb/run.sh "$test" "$seed"
@@ -57,6 +61,10 @@ case $mode in
       [[ -z $test || $test == \#* ]] && continue
       run_one "$test" bash dv/tb/run.sh "$test" "$seed"
     done < dv/tests/perf_tests.txt
+    ;;
+  coverage)
+    bash dv/scripts/coverage.sh
+    exit $?
     ;;
   top)
     bash dv/tb/run.sh "$2" "${3:-1}"

@@ -18,6 +18,14 @@ module bdn_compressor_check
     input logic         [TILE_ROWS-1:0] lane_done
 );
 
+  // A reset that is already low at time zero gives the simulator no edge to
+  // act on, so the reset checks start from the second edge in reset
+  /* verilator lint_off PROCASSINIT */
+  logic reset_held_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge clk) reset_held_q <= !rst_n;
+
   // Input handshake
   property valid_held(logic valid, logic ready);
     @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid;
@@ -42,7 +50,7 @@ module bdn_compressor_check
 
   // No transfer in reset
   assert_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !cmp_apt_ready && !cmp_wre_valid);
+  assert property (@(posedge clk) !rst_n && reset_held_q |-> !cmp_apt_ready && !cmp_wre_valid);
 
   // Tile framing on the input
   logic [$clog2(TILE_XFERS)-1:0] input_xfer_q;

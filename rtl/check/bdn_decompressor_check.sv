@@ -28,6 +28,14 @@ module bdn_decompressor_check
     input logic          dcp_job_idle
 );
 
+  // A reset that is already low at time zero gives the simulator no edge to
+  // act on, so the reset checks start from the second edge in reset
+  /* verilator lint_off PROCASSINIT */
+  logic reset_held_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge clk) reset_held_q <= !rst_n;
+
   // Beats of the tile at the head of the output
   logic [4:0] beat_count_q;
   logic [4:0] tile_beats;
@@ -109,7 +117,7 @@ module bdn_decompressor_check
 
   // Reset
   assert property (@(posedge clk)
-      !rst_n |-> !dcp_fch_ready && !dcp_apt_valid && !dcp_job_fault_valid && !dcp_fch_mark_valid)
+      !rst_n && reset_held_q |-> !dcp_fch_ready && !dcp_apt_valid && !dcp_job_fault_valid && !dcp_fch_mark_valid)
   else $error("valid output during reset");
 
 endmodule

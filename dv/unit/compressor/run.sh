@@ -25,7 +25,7 @@ python3 $jobs --out "$build/rate10.vec" --source random --depth 10 --seed 6 --ti
 # Simulator
 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique --timescale 1ns/1ps \
-  --build-jobs 2 -Mdir "$build/obj" -o bdn_compressor_tb \
+  --build-jobs 2 -Mdir "$build/obj" -o bdn_compressor_tb ${VERILATOR_COVERAGE_FLAGS:-} \
   --top-module bdn_compressor_tb \
   rtl/bdn_pkg.sv \
   rtl/lib/bdn_fifo.sv \
@@ -44,7 +44,8 @@ run() {
   local name=$1
   shift
   # Every flop starts from a random value before reset
-  if "$sim" +verilator+rand+reset+2 +verilator+seed+$((${#name} + 17)) "$@" >"$build/$name.log" 2>&1; then
+  if "$sim" +verilator+rand+reset+2 +verilator+seed+$((${#name} + 17)) "$@" \
+    ${VERILATOR_COVERAGE_FLAGS:+"+verilator+coverage+file+$build/$name.coverage.dat"} >"$build/$name.log" 2>&1; then
     echo "pass  $name: $(grep -E '^(vectors|throughput)' "$build/$name.log" | tr '\n' ' ')"
   else
     echo "FAIL  $name (see $build/$name.log)"

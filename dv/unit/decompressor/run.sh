@@ -20,7 +20,7 @@ python3 "$here/faults.py" --out "$build/faults10.vec" --depth 10 --seed 22
 
 # Build
 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --top-module tb_decompressor --Mdir "$build/obj" --build-jobs 2 -o tb_decompressor \
+  --top-module tb_decompressor --Mdir "$build/obj" --build-jobs 2 -o tb_decompressor ${VERILATOR_COVERAGE_FLAGS:-} \
   "$root/rtl/bdn_pkg.sv" "$root/rtl/lib/bdn_fifo.sv" \
   "$root/rtl/units/bdn_decompressor_parser.sv" "$root/rtl/units/bdn_decompressor_lane.sv" \
   "$root/rtl/units/bdn_decompressor_output.sv" "$root/rtl/units/bdn_decompressor.sv" \
@@ -32,7 +32,8 @@ failed=0
 run() {
   local name=$1
   shift
-  if "$build/obj/tb_decompressor" "$@" > "$build/$name.log" 2>&1 && grep -q '^PASS' "$build/$name.log"; then
+  if "$build/obj/tb_decompressor" "$@" ${VERILATOR_COVERAGE_FLAGS:+"+verilator+coverage+file+$build/$name.coverage.dat"} \
+    > "$build/$name.log" 2>&1 && grep -q '^PASS' "$build/$name.log"; then
     passed=$((passed + 1))
     echo "PASS $name"
   else

@@ -11,7 +11,7 @@ mkdir -p "$build"
 cd "$root"
 
 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --build-jobs 2 -Mdir "$build/obj" -o bdn_fetch_tb \
+  --build-jobs 2 -Mdir "$build/obj" -o bdn_fetch_tb ${VERILATOR_COVERAGE_FLAGS:-} \
   --top-module bdn_fetch_tb \
   rtl/bdn_pkg.sv \
   rtl/units/bdn_fetch_pkg.sv \
@@ -41,7 +41,8 @@ failed=0
 run() {
   local name=$1
   shift
-  if "$sim" "$@" >"$build/$name.log" 2>&1 && grep -q '^PASS' "$build/$name.log"; then
+  if "$sim" "$@" ${VERILATOR_COVERAGE_FLAGS:+"+verilator+coverage+file+$build/$name.coverage.dat"} \
+    >"$build/$name.log" 2>&1 && grep -q '^PASS' "$build/$name.log"; then
     echo "pass  $name: $(grep -E '^(dispatches|abort)' "$build/$name.log" | tr '\n' ' ')"
   else
     echo "FAIL  $name (see $build/$name.log)"

@@ -6,7 +6,7 @@ build="$(cd "$root" && mkdir -p "${BUILD:-build}" && cd "${BUILD:-build}" && pwd
 mkdir -p "$build"
 export TMPDIR=/tmp
 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --top-module tb_ring --Mdir "$build/obj" --build-jobs 2 -j 2 \
+  --top-module tb_ring --Mdir "$build/obj" --build-jobs 2 -j 2 ${VERILATOR_COVERAGE_FLAGS:-} \
   "$root/rtl/bdn_pkg.sv" \
   "$root/rtl/lib/bdn_ram_sp.sv" \
   "$root/rtl/lib/bdn_ram_1r1w.sv" \
@@ -20,5 +20,5 @@ verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   cat "$build/build.log"
   exit 3
 }
-"$build/obj/Vtb_ring" | tee "$build/run.log"
+"$build/obj/Vtb_ring" ${VERILATOR_COVERAGE_FLAGS:+"+verilator+coverage+file+$build/run.coverage.dat"} | tee "$build/run.log"
 grep -q '^PASS' "$build/run.log"

@@ -11,7 +11,7 @@ mkdir -p "$build"
 cd "$root"
 
 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --build-jobs 2 -Mdir "$build/obj" -o tb_write_path \
+  --build-jobs 2 -Mdir "$build/obj" -o tb_write_path ${VERILATOR_COVERAGE_FLAGS:-} \
   --top-module tb_write_path \
   rtl/bdn_pkg.sv \
   rtl/lib/bdn_fifo.sv \
@@ -28,7 +28,7 @@ verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   >"$build/build.log" 2>&1 || { tail -40 "$build/build.log"; exit 3; }
 
 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --build-jobs 2 -Mdir "$build/obj_cache" -o tb_header_cache \
+  --build-jobs 2 -Mdir "$build/obj_cache" -o tb_header_cache ${VERILATOR_COVERAGE_FLAGS:-} \
   --top-module tb_header_cache \
   rtl/bdn_pkg.sv \
   rtl/lib/bdn_fifo.sv \
@@ -46,7 +46,8 @@ failed=0
 run() {
   local name=$1
   shift
-  if "$sim" "$@" >"$build/$name.log" 2>&1 && grep -q '^PASS' "$build/$name.log"; then
+  if "$sim" "$@" ${VERILATOR_COVERAGE_FLAGS:+"+verilator+coverage+file+$build/$name.coverage.dat"} \
+    >"$build/$name.log" 2>&1 && grep -q '^PASS' "$build/$name.log"; then
     echo "pass  $name: $(grep -E '^(records|headers|send|lookups)' "$build/$name.log" | tr '\n' ' ')"
   else
     echo "FAIL  $name (see $build/$name.log)"
@@ -89,6 +90,7 @@ run cache_stall_s3 +seed=3 +stall=70 +vectors="$build/cache_d8_s1.vec" \
 # is still pending when the window reuses the row slots, and those tiles are
 # never logged. Reported, and not counted against the run.
 if "$sim" +seed=4 +stall=90 +vectors="$build/cache_d10_s2.vec" +faults="$build/cache_d10_s2.faults" \
+  ${VERILATOR_COVERAGE_FLAGS:+"+verilator+coverage+file+$build/cache_backlog_s4.coverage.dat"} \
   >"$build/cache_backlog_s4.log" 2>&1 && grep -q '^PASS' "$build/cache_backlog_s4.log"; then
   echo "pass  cache_backlog_s4 (listed as a known failure)"
 else
