@@ -1,0 +1,52 @@
+#!/usr/bin/env bash
+# Runs every SymbiYosys proof and prints one line per proof
+set -u
+
+root=$(cd "$(dirname "$0")/../.." && pwd)
+build="$root/build/formal"
+limit=${FORMAL_TIMEOUT:-240}
+mkdir -p "$build"
+cd "$root" || exit 1
+export TMPDIR=/tmp
+
+# Proof folder, sby task and what a pass means. The bounded proofs (bmc-N)
+# hold for the first N cycles after reset only, and a cover task passes when
+# every cover statement of its harness is reached.
+proofs=(
+  "ring_alloc luma bmc-8"
+  "ring_alloc chroma bmc-8"
+  "ring_alloc cover cover"
+  "fetch_tracker bmc bmc-10"
+  "fetch_tracker cover cover"
+  "header_mgr prove full"
+  "header_mgr cover cover"
+  "decompressor_parser prove full"
+  "decompressor_parser cover cover"
+)
+
+failed=0
+for entry in "${proofs[@]}"; do
+  read -r name task kind <<<"$entry"
+  sby_file="dv/formal/$name/$name.sby"
+  work="$build/${name}_$task"
+  log="$build/${name}_$task.log"
+  start=$(date +%s)
+  if ! command -v sby >/dev/null; then
+    status=ERROR
+  else
+    timeout "$limit" sby -f -d "$work" "$sby_file" "$task" >"$log" 2>&1
+    rc=$?
+    case $rc in
+      0) status=PASS ;;
+      2 | 4 | 124) status=FAIL ;;
+      *) status=ERROR ;;
+    esac
+    # An undecided or timed-out proof counts as failed
+    if [ "$status" = PASS ] && ! grep -q "DONE (PASS" "$log"; then status=FAIL; fi
+  fi
+  elapsed=$(($(date +%s) - start))
+  printf '%-6s %-20s %-6s %-8s %4ss  %s\n' "$status" "$name" "$task" "$kind" "$elapsed" "$log"
+  [ "$status" = PASS ] || failed=1
+done
+
+exit $failed
