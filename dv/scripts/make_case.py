@@ -1,0 +1,417 @@
+#!/usr/bin/env python3
+"""Expected data of a top-level test case from the reference model."""
+
+import argparse
+import json
+import os
+import subprocess
+import sys
+
+import numpy as np
+
+sys.dont_write_bytecode = True
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
+
+from bdn_model import codec, dram  # noqa: E402
+from bdn_model.tiles import split  # noqa: E402
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+JOB_MODEL = os.path.join(HERE, "..", "model", "job.py")
+
+# Buffer sets in DRAM, 64 GiB apart so that the upper address bits are used.
+# Sets 0 and 1 take the written frames, and each preloaded reference has a
+# set of its own because all preloads are placed before the first job.
+SET_STRIDE = 0x10_0000_0000
+SETS = 16
+SET_OFFSETS = {"luma_header": 0x0100_0000, "chroma_header": 0x0110_0000, "luma_data": 0x0200_0000, "chroma_data": 0x0300_0000}
+
+TRAFFIC_KEYS = ("write_burst_max", "read_burst_max", "bready_pct", "rready_pct", "wvalid_pct",
+                "write_on_exit_pct", "write_off_exit_pct", "read_on_exit_pct", "read_off_exit_pct")
+JOB_KEYS = ("luma_sectors", "read_pattern", "reads_first", "read_delay", "read_limit", "single_gap",
+            "spread", "repeat_pct", "check_latency_max", "check_latency_p99", "check_read_rate",
+            "check_write_rate", "conceal_slverr")
+
+
+def set_base(index, name):
+    return index * SET_STRIDE + SET_OFFSETS[name]
+
+
+def job_command(job, previous, folder, seed):
+    depth = job.get("depth", 8)
+    command = [sys.executable, JOB_MODEL, "--out", folder, "--source", job.get("source", "testsrc2"),
+               "--width", str(job.get("width", 256)), "--height", str(job.get("height", 64)),
+               "--depth", str(depth), "--seed", str(seed), "--frame-index", str(job.get("frame_index", 0)),
+               "--target-tag", str(job["target_tag"]), "--reference-tag", str(job["reference_tag"]),
+               "--conceal", ",".join(str(v) for v in job["conceal"])]
+    if "reference_index" in job:
+        command += ["--reference-index", str(job["reference_index"])]
+    if "reference_source" in job:
+        command += ["--reference-source", job["reference_source"]]
+    for kind, index in (("target", job["target_set"]), ("reference", job["reference_set"])):
+        for name in SET_OFFSETS:
+            plane, part = name.split("_")
+            command += [f"--{kind}-{plane}-{part}", hex(set_base(index, name))]
+    command += ["--reads", "all" if job.get("read_pattern", "none") != "none" else "none"]
+    return command
+
+
+def resolve(jobs):
+    """Fill in reference settings. A job whose reference is "previous" reads
+    the frame that the job before it wrote, at its place in DRAM. Any other
+    job has its reference frame preloaded by the model."""
+    for index, job in enumerate(jobs):
+        depth = job.get("depth", 8)
+        job.setdefault("conceal", [1 << (depth - 1)] * 3)
+        reference = job.get("reference", "none")
+        if reference == "previous":
+            before = jobs[index - 1]
+            job["reference_index"] = before.get("frame_index", 0)
+            job["reference_source"] = before.get("source", "testsrc2")
+            job["reference_tag"] = before["target_tag"]
+            job["reference_set"] = before["target_set"]
+            job["preload"] = False
+        else:
+            # Even a job that reads nothing gets a valid reference, because
+            # the block prefetches its window and logs every bad header
+            job.setdefault("reference_tag", 0xA0 + index)
+            job.setdefault("reference_set", 2 + index)
+            job["preload"] = True
+            if reference != "preload":
+                job["read_pattern"] = "none"
+
+
+# Directed write plans. A burst is [plane, row, col, tiles, wait_before,
+# strobe_tile, alternate, wait_writes, repair]. strobe_tile is the tile of
+# the burst with a missing strobe (-1 for none), alternate takes the tile
+# content from the job's second frame, wait_writes holds the address until
+# every earlier write is answered, and repair marks the repeat of a rejected
+# tile, which may be answered with OKAY or SLVERR.
+PLAN_FIELDS = ("plane", "row", "col", "tiles", "wait", "strobe", "alternate", "wait_writes", "repair")
+
+
+def burst(plane, row, col, tiles, **fields):
+    entry = dict(plane=plane, row=row, col=col, tiles=tiles, wait=0, strobe=-1, alternate=0, wait_writes=0,
+                 repair=0)
+    entry.update(fields)
+    return entry
+
+
+def split_row(rng, plane, row, start, end, limit):
+    bursts = []
+    col = start
+    while col < end:
+        tiles = int(rng.integers(1, min(limit, end - col) + 1))
+        bursts.append(burst(plane, row, col, tiles))
+        col += tiles
+    return bursts
+
+
+def raster_rows(height_rows):
+    for pair in range(height_rows // 2):
+        yield 0, 2 * pair
+        yield 0, 2 * pair + 1
+        yield 1, pair
+
+
+def isolate(bursts, plane, row, col, tiles, rng, limit):
+    """Rebuild the bursts of one row so that one burst covers exactly
+    [col, col + tiles). Returns the index of that burst."""
+    first = next(i for i, b in enumerate(bursts) if b["plane"] == plane and b["row"] == row)
+    last = max(i for i, b in enumerate(bursts) if b["plane"] == plane and b["row"] == row)
+    width = bursts[last]["col"] + bursts[last]["tiles"]
+    middle = burst(plane, row, col, tiles)
+    rebuilt = split_row(rng, plane, row, 0, col, limit) + [middle] + split_row(rng, plane, row, col + tiles, width, limit)
+    bursts[first:last + 1] = rebuilt
+    return bursts.index(middle)
+
+
+def containing(bursts, plane, row, col):
+    return next(i for i, b in enumerate(bursts)
+                if b["plane"] == plane and b["row"] == row and b["col"] <= col < b["col"] + b["tiles"])
+
+
+def make_plan(job, width_tiles, height_rows, limit, rng):
+    bursts = []
+    for plane, row in raster_rows(height_rows):
+        bursts += split_row(rng, plane, row, 0, width_tiles, limit)
+    for edit in job.get("edits", []):
+        kind = edit[0]
+        if kind == "rewrite":
+            plane, row, col = edit[1:4]
+            index = containing(bursts, plane, row, col)
+            bursts.insert(index + 1, burst(plane, row, col, 1, alternate=1))
+        elif kind == "partial":
+            plane, row, col = edit[1:4]
+            index = isolate(bursts, plane, row, col, 1, rng, limit)
+            bursts[index]["strobe"] = 0
+            bursts.insert(index + 1, burst(plane, row, col, 1))
+        elif kind == "reject":
+            plane, row, col, tiles = edit[1:5]
+            index = isolate(bursts, plane, row, col, tiles, rng, limit)
+            bursts[index]["strobe"] = tiles - 1
+        elif kind == "gap":
+            last = bursts[-1]
+            index = isolate(bursts, last["plane"], last["row"], last["col"] + last["tiles"] - 1, 1, rng, limit)
+            bursts[index]["wait"] = edit[1]
+        elif kind == "repeat_last":
+            last = bursts[-1]
+            col = last["col"] + last["tiles"] - 1
+            index = isolate(bursts, last["plane"], last["row"], col, 1, rng, limit)
+            bursts[index]["strobe"] = 0
+            wait = edit[1] if len(edit) > 1 else 0
+            bursts.append(burst(last["plane"], last["row"], col, 1, wait=wait, wait_writes=1, repair=1))
+        else:
+            raise ValueError(f"unknown edit {kind}")
+    return bursts
+
+
+def read_plane(path, rows, cols):
+    with open(path) as source:
+        return np.array([int(line, 16) for line in source if line.strip()], dtype=np.int64).reshape(rows, cols)
+
+
+def frame_tiles(folder, width, height):
+    luma = read_plane(os.path.join(folder, "frame_luma.hex"), height, width)
+    chroma = read_plane(os.path.join(folder, "frame_chroma.hex"), height // 2, width)
+    return split(luma), split(chroma)
+
+
+def expected_image(job, plan, frames, bases, depth, failed):
+    """Replay the plan tile by tile. Returns the lines of the expected DRAM
+    file: A (byte), I (invalid header), R and X (byte or invalid header,
+    depending on whether the repeat of a rejected tile was accepted) and N
+    (record writes at a slot)."""
+    state = {}
+    writes = {}
+    for entry in plan:
+        for t in range(entry["tiles"]):
+            tile = (entry["plane"], entry["row"], entry["col"] + t)
+            if entry["strobe"] >= 0:
+                state[tile] = ("invalid", None)
+                continue
+            writes[tile] = writes.get(tile, 0) + 1
+            grid = frames[entry["alternate"]][tile[0]]
+            header, words, _, _ = codec.encode_tile(grid[tile[1], tile[2]], tile[0], tile[1], tile[2],
+                                                    job["target_tag"], depth)
+            state[tile] = ("repair" if entry["repair"] else "valid", (header, words))
+    for tile in failed:
+        state[tile] = ("invalid", None)
+    lines = []
+    for (plane, row, col), (kind, content) in sorted(state.items()):
+        header_addr = dram.header_address(bases[plane], row, col)
+        slot = dram.slot_address(bases[plane], row, col)
+        if kind == "invalid":
+            lines.append(f"I {header_addr:010x} 00")
+            continue
+        header, words = content
+        record = b"".join(int(w).to_bytes(dram.WORD_BYTES, "little") for w in words)
+        mark = "R" if kind == "repair" else "A"
+        for offset, value in enumerate(header.to_bytes(2, "little")):
+            lines.append(f"{mark} {header_addr + offset:010x} {value:02x}")
+        for offset, value in enumerate(record):
+            lines.append(f"{mark} {slot + offset:010x} {value:02x}")
+        if kind == "repair":
+            lines.append(f"X {header_addr:010x} 00")
+    if job.get("check_write_counts"):
+        for (plane, row, col), count in sorted(writes.items()):
+            lines.append(f"N {dram.slot_address(bases[plane], row, col):010x} {count:x}")
+    return lines
+
+
+def replace_reads(path, tiles):
+    """Give the expected reads of the tiles in tiles (a dict from (plane,
+    row, col) to samples) those samples."""
+    with open(path) as source:
+        lines = source.read().split("\n")
+    for index, line in enumerate(lines):
+        if line.startswith("R "):
+            tile = tuple(int(x) for x in line.split()[1:])
+            if tile in tiles:
+                lines[index + 1:index + 129] = [f"{int(v):03x}" for v in np.asarray(tiles[tile]).reshape(-1)]
+    with open(path, "w") as target:
+        target.write("\n".join(lines))
+
+
+def conceal_reads(path, tiles, conceal):
+    """Replace the expected samples of tiles whose DRAM read is made to time
+    out with the concealment values."""
+    with open(path) as source:
+        lines = source.read().split("\n")
+    out = []
+    index = 0
+    while index < len(lines):
+        line = lines[index]
+        if line.startswith("R "):
+            plane, row, col = (int(x) for x in line.split()[1:])
+            out.append(line)
+            samples = lines[index + 1:index + 129]
+            if [plane, row, col] in tiles:
+                samples = [f"{int(v):03x}" for v in codec.conceal_tile(plane, conceal).reshape(-1)]
+            out += samples
+            index += 129
+        else:
+            if line:
+                out.append(line)
+            index += 1
+    with open(path, "w") as target:
+        target.write("\n".join(out) + "\n")
+
+
+def directed_lines(job, index, folder, traffic, seed, previous):
+    """Case lines of a job's write plan, DRAM fault rules and expected
+    faults, and its expected DRAM image when the plan or the rules change it."""
+    depth = job.get("depth", 8)
+    width, height = job.get("width", 256), job.get("height", 64)
+    target_bases = tuple(dram.PlaneBases(set_base(job["target_set"], f"{plane}_header"),
+                                         set_base(job["target_set"], f"{plane}_data")) for plane in ("luma", "chroma"))
+    reference_bases = tuple(dram.PlaneBases(set_base(job["reference_set"], f"{plane}_header"),
+                                            set_base(job["reference_set"], f"{plane}_data"))
+                            for plane in ("luma", "chroma"))
+    lines = []
+    attempts = {}
+    for rule in job.get("dram_rules", []):
+        plane, row, col = rule["tile"]
+        bases = target_bases if rule["kind"] == "W" else reference_bases
+        address = dram.slot_address(bases[plane], row, col)
+        lines.append("dram_rule {} {:x} {} {} {}".format(rule["kind"], address, rule.get("nth", 1), rule.get("resp", 0),
+                                                        rule["latency"]))
+        if rule["kind"] == "W" and rule.get("resp", 0) != 0:
+            attempts.setdefault((plane, row, col), set()).add(rule.get("nth", 1))
+    failed = [tile for tile, nths in attempts.items() if {1, 2} <= nths]
+
+    for fault in job.get("faults", []):
+        plane, row, low, high, cause, recovered = fault
+        tag = job["target_tag"] if cause >= 9 else job["reference_tag"]
+        lines.append(f"fault {plane} {row} {low} {high} {tag} {cause} {recovered}")
+    if job.get("conceal_tiles"):
+        conceal_reads(os.path.join(folder, "reads_expect.txt"), job["conceal_tiles"], job["conceal"])
+    if job.get("reference") == "previous" and previous is not None and previous.get("alternate_tiles"):
+        replace_reads(os.path.join(folder, "reads_expect.txt"), previous["alternate_tiles"])
+    if "edits" not in job and "dram_rules" not in job:
+        return lines
+
+    limit = min(int(traffic.get("write_burst_max", 32)), 16 if depth == 10 else 32)
+    rng = np.random.default_rng(seed)
+    plan = make_plan(job, width // 32, height // 4, limit, rng)
+    frames = [frame_tiles(folder, width, height)]
+    if "alternate_index" in job:
+        alternate = os.path.join(folder, "alternate")
+        command = [sys.executable, JOB_MODEL, "--out", alternate, "--source", job.get("source", "testsrc2"),
+                   "--width", str(width), "--height", str(height), "--depth", str(depth), "--seed", str(seed),
+                   "--frame-index", str(job["alternate_index"]), "--reads", "none"]
+        if subprocess.run(command, check=False).returncode != 0:
+            print(f"model failed for the alternate frame of job {index}", file=sys.stderr)
+            return None
+        frames.append(frame_tiles(alternate, width, height))
+        lines += [f"alt_luma {os.path.join(alternate, 'frame_luma.hex')}",
+                  f"alt_chroma {os.path.join(alternate, 'frame_chroma.hex')}"]
+    for entry in plan:
+        lines.append("wburst " + " ".join(str(int(entry[name])) for name in PLAN_FIELDS))
+        if entry["strobe"] >= 0:
+            col = entry["col"]
+            lines.append(f"fault {entry['plane']} {entry['row']} {col} {col + entry['tiles'] - 1} "
+                         f"{job['target_tag']} 12 -1")
+    image = expected_image(job, plan, frames, target_bases, depth, failed)
+    # Tiles whose last good write took the second frame, for the reads of
+    # the next job
+    last = {}
+    for entry in plan:
+        if entry["strobe"] < 0:
+            for t in range(entry["tiles"]):
+                last[(entry["plane"], entry["row"], entry["col"] + t)] = entry["alternate"]
+    if len(frames) > 1:
+        job["alternate_tiles"] = {tile: frames[1][tile[0]][tile[1], tile[2]] for tile, alt in last.items() if alt}
+    with open(os.path.join(folder, "dram_expect_plan.txt"), "w") as target:
+        target.write("\n".join(image) + "\n")
+    return lines
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("case", help="case description (JSON)")
+    parser.add_argument("out", help="output folder")
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args(argv)
+
+    with open(args.case) as source:
+        case = json.load(source)
+    jobs = case["jobs"]
+    resolve(jobs)
+    out = os.path.abspath(args.out)
+    os.makedirs(out, exist_ok=True)
+
+    lines = [f"# {case.get('description', '')}"]
+    traffic = case.get("traffic", {})
+    for key in TRAFFIC_KEYS:
+        if key in traffic:
+            lines.append(f"{key} {int(traffic[key])}")
+    if "dram_latency" in traffic:
+        lines.append("dram_latency {} {}".format(*traffic["dram_latency"]))
+    if "dram_ready_pct" in traffic:
+        lines.append("dram_ready_pct {} {} {}".format(*traffic["dram_ready_pct"]))
+    for channel in ("write", "read"):
+        for state in ("on", "off"):
+            for value, weight in traffic.get(f"{channel}_{state}_gaps", [[0, 1]] if state == "on" else []):
+                lines.append(f"{channel}_{state}_gap {int(value)} {float(weight)}")
+    lines.append(f"back_to_back {int(case.get('back_to_back', False))}")
+    lines.append(f"timeout_cycles {int(case.get('timeout_cycles', 2000000))}")
+    if case.get("idle_probe"):
+        lines.append("idle_probe 1")
+    if "reset" in case:
+        lines.append("reset {} {}".format(*case["reset"]))
+    if len(jobs) > SETS - 2:
+        print(f"{len(jobs)} jobs, at most {SETS - 2} fit the buffer sets", file=sys.stderr)
+        return 1
+    for index in range(SETS):
+        bases = " ".join(f"{set_base(index, name):x}" for name in ("luma_header", "chroma_header", "luma_data", "chroma_data"))
+        lines.append(f"set {index} {bases}")
+
+    for index, job in enumerate(jobs):
+        folder = os.path.join(out, f"job{index}")
+        command = job_command(job, jobs[index - 1] if index else None, folder, args.seed + index)
+        result = subprocess.run(command, check=False)
+        if result.returncode != 0:
+            print(f"model failed for job {index}: {' '.join(command)}", file=sys.stderr)
+            return 1
+        if job["preload"]:
+            lines.append(f"preload {os.path.join(folder, 'dram_preload.txt')}")
+        depth = job.get("depth", 8)
+        window = job.get("window", [16, 4, 8, 2])
+        timeouts = job.get("timeouts", [4000, 4000])
+        directed = directed_lines(job, index, folder, traffic, args.seed + index, jobs[index - 1] if index else None)
+        if directed is None:
+            return 1
+        lines += [
+            "job",
+            f"frame_parity {job.get('frame_parity', index % 2)}",
+            f"depth10 {int(depth == 10)}",
+            f"width_tiles {job.get('width', 256) // 32}",
+            f"height_rows {job.get('height', 64) // 4}",
+            f"target_tag {job['target_tag']}",
+            f"reference_tag {job['reference_tag']}",
+            f"target_set {job['target_set']}",
+            f"reference_set {job['reference_set']}",
+            "window {} {} {} {}".format(*window),
+            "timeouts {} {}".format(*timeouts),
+            "conceal {} {} {}".format(*job["conceal"]),
+            f"frame_luma {os.path.join(folder, 'frame_luma.hex')}",
+            f"frame_chroma {os.path.join(folder, 'frame_chroma.hex')}",
+            f"expect {os.path.join(folder, 'dram_expect_plan.txt' if 'edits' in job or 'dram_rules' in job else 'dram_expect.txt')}",
+            f"reads {os.path.join(folder, 'reads_expect.txt')}",
+        ]
+        for key in JOB_KEYS:
+            if key in job:
+                value = job[key]
+                lines.append(f"{key} {int(value) if isinstance(value, bool) else value}")
+        lines += directed
+        lines.append("end")
+    if "expect_stale" in case:
+        lines.append(f"expect_stale {int(case['expect_stale'])}")
+
+    with open(os.path.join(out, "case.txt"), "w") as target:
+        target.write("\n".join(lines) + "\n")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,20 @@
+// APB4 bundle used by the testbench register driver
+
+interface bdn_tb_apb_if (
+    input logic clk,
+    input logic rst_n
+);
+
+  logic [11:0] paddr;
+  logic        psel;
+  logic        penable;
+  logic        pwrite;
+  logic [31:0] pwdata;
+  logic [ 3:0] pstrb;
+  logic [ 2:0] pprot;
+  logic        pready;
+  logic [31:0] prdata;
+  logic        pslverr;
+  logic        irq;
+
+endinterface

@@ -1,0 +1,496 @@
+// DRAM model on the memory port
+
+// A DRAM transaction that gets a chosen response and latency, picked by
+// kind (W or R), address and the how-many-th access of that address it is
+typedef struct {
+  string  kind;
+  longint addr;
+  int     nth;
+  int     resp;
+  int     latency;
+} bdn_tb_dram_rule_t;
+
+class bdn_tb_dram_txn;
+  int           id;
+  longint       addr;
+  int           len;
+  int           beats_done;
+  int           seq;
+  longint       ready;
+  bit     [1:0] resp;
+endclass
+
+typedef struct {
+  bit [127:0] data;
+  bit [15:0]  strb;
+  bit         last;
+} bdn_tb_wbeat_t;
+
+class bdn_tb_dram;
+  virtual bdn_tb_axi_if #(40, 6, 128)         vif;
+  bdn_tb_rng                                  rng;
+  bit                                 [127:0] mem[longint];
+  int                                         read_bursts_at[longint];
+  int                                         write_bursts_at[longint];
+  bdn_tb_dram_rule_t                          rules                          [$];
+
+  // Headers after their data: the record slots of the target frames, the
+  // newest write to each slot, whether that write has had its OKAY, and the
+  // record lengths in beats that have had an OKAY at each slot
+  longint                                     header_bases                   [$];
+  longint                                     data_bases                     [$];
+  int                                         slot_newest[longint];
+  bit                                         slot_acked[longint];
+  bit                                         slot_acked_beats[longint][int];
+  int                                         early_headers;
+  int                                         write_seq;
+  int                                         order_errors;
+  bdn_tb_dram_txn                             b_current;
+
+  // Timing and fault settings
+  int                                         latency_min;
+  int                                         latency_max;
+  int                                         awready_pct;
+  int                                         wready_pct;
+  int                                         arready_pct;
+  int                                         continue_pct;
+  int                                         read_error_pct;
+  int                                         read_drop_pct;
+  int                                         write_error_pct;
+  int                                         write_drop_pct;
+  int                                         delay_pct;
+  int                                         delay_cycles;
+
+  // Channel state
+  bdn_tb_dram_txn                             aw_queue                       [$];
+  bdn_tb_wbeat_t                              w_beats                        [$];
+  bdn_tb_dram_txn                             b_pending                      [$];
+  bdn_tb_dram_txn                             r_pending                      [$];
+  bdn_tb_dram_txn                             r_current;
+  bit                                         b_busy;
+  bit                                         r_busy;
+  longint                                     now;
+
+  // Figures
+  int                                         errors;
+  int                                         read_bursts;
+  int                                         write_bursts;
+  int                                         read_beats;
+  int                                         write_beats;
+  int                                         outstanding_reads;
+  int                                         max_outstanding_reads;
+  int                                         dropped;
+
+  function new(virtual bdn_tb_axi_if #(40, 6, 128) vif, longint seed);
+    this.vif = vif;
+    rng = new(seed);
+    latency_min = 100;
+    latency_max = 250;
+    awready_pct = 100;
+    wready_pct = 100;
+    arready_pct = 100;
+    continue_pct = 50;
+    read_error_pct = 0;
+    read_drop_pct = 0;
+    write_error_pct = 0;
+    write_drop_pct = 0;
+    delay_pct = 0;
+    delay_cycles = 0;
+    errors = 0;
+    read_bursts = 0;
+    write_bursts = 0;
+    read_beats = 0;
+    write_beats = 0;
+    max_outstanding_reads = 0;
+    dropped = 0;
+    write_seq = 0;
+    order_errors = 0;
+    early_headers = 0;
+    reset();
+  endfunction
+
+  // Reset ends every transaction in flight, as the interconnect would
+  function void reset();
+    aw_queue.delete();
+    w_beats.delete();
+    b_pending.delete();
+    r_pending.delete();
+    b_busy = 1'b0;
+    b_current = null;
+    r_busy = 1'b0;
+    outstanding_reads = 0;
+    vif.awready <= 1'b0;
+    vif.wready <= 1'b0;
+    vif.arready <= 1'b0;
+    vif.bvalid <= 1'b0;
+    vif.rvalid <= 1'b0;
+    vif.bid <= '0;
+    vif.bresp <= '0;
+    vif.rid <= '0;
+    vif.rdata <= '0;
+    vif.rresp <= '0;
+    vif.rlast <= 1'b0;
+  endfunction
+
+  function void error(string text);
+    errors++;
+    if (errors <= 20) $display("[tb] ERROR dram: %s", text);
+  endfunction
+
+  function void check_burst(string kind, int id, longint addr, int len, int size, int burst);
+    if (burst != 1) error($sformatf("%s id %0d addr %010h burst type %0d", kind, id, addr, burst));
+    if (size != 4) error($sformatf("%s id %0d addr %010h size %0d", kind, id, addr, size));
+    if (addr % 16 != 0) error($sformatf("%s id %0d addr %010h unaligned", kind, id, addr));
+    if (addr % 4096 + 16 * (longint'(len) + 1) > 4096)
+      error($sformatf("%s id %0d addr %010h len %0d crosses 4 KiB", kind, id, addr, len));
+  endfunction
+
+  // Fault hooks: per transaction, an error response, a dropped response or
+  // extra latency
+  function int latency();
+    int cycles;
+    cycles = rng.range(latency_min, latency_max);
+    if (delay_pct > 0 && rng.percent(delay_pct)) cycles += delay_cycles;
+    return cycles;
+  endfunction
+
+  // Latency and response of one transaction from a matching rule
+  function void apply_rules(string kind, bdn_tb_dram_txn txn, int count);
+    foreach (rules[i]) begin
+      if (rules[i].kind == kind && rules[i].addr == txn.addr && rules[i].nth == count) begin
+        txn.ready = now + longint'(rules[i].latency);
+        txn.resp  = 2'(rules[i].resp);
+        $display("[tb] dram: %s %010h access %0d gets resp %0d after %0d cycles (cycle %0d)", kind,
+                 txn.addr, count, rules[i].resp, rules[i].latency, now);
+      end
+    end
+  endfunction
+
+  function void watch(longint header_base, longint data_base);
+    header_bases.push_back(header_base);
+    data_bases.push_back(data_base);
+  endfunction
+
+  function bit is_record_slot(longint addr);
+    foreach (data_bases[i])
+    if (addr >= data_bases[i] && addr < data_bases[i] + 512 * 16384) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // A valid header may only land once a record write of its own tile with
+  // the sector count it gives has been answered with OKAY. A header that
+  // lands while a newer record write of the tile is still unanswered is
+  // legal (the first of two writes of one tile) and is only counted.
+  function void check_header_line(longint addr, bit [127:0] data, bit [15:0] strb);
+    foreach (header_bases[i]) begin
+      longint offset;
+      offset = addr - header_bases[i];
+      if (offset < 0 || offset >= 512 * 128) continue;
+      for (int h = 0; h < 8; h++) begin
+        bit     [15:0] header;
+        longint        slot;
+        int            row;
+        int            col;
+        if (strb[2*h+:2] != 2'b11) continue;
+        header = data[16*h+:16];
+        if (header[1:0] == 2'b00) continue;
+        row  = int'(offset / 128);
+        col  = int'((offset % 128) / 2) + h;
+        slot = data_bases[i] + longint'(row) * 16384 + longint'(col) * 256;
+        if (!slot_acked_beats.exists(
+                slot
+            ) || !slot_acked_beats[slot].exists(
+                2 * int'(header[4:2])
+            )) begin
+          order_errors++;
+          error($sformatf(
+                "valid header %04h (%0d sectors) for the slot at %010h written at cycle %0d before a record write of that length got OKAY",
+                header,
+                header[4:2],
+                slot,
+                now
+                ));
+        end else if (!slot_acked[slot]) begin
+          early_headers++;
+          $display(
+              "[tb] dram: header %04h for the slot at %010h written at cycle %0d while a newer record write is unanswered",
+              header, slot, now);
+        end
+      end
+    end
+  endfunction
+
+  function bit [127:0] read_word(longint addr);
+    longint key;
+    key = addr >> 4;
+    return mem.exists(key) ? mem[key] : '0;
+  endfunction
+
+  function void write_word(longint addr, bit [127:0] data, bit [15:0] strb);
+    bit     [127:0] word;
+    longint         key;
+    key  = addr >> 4;
+    word = mem.exists(key) ? mem[key] : '0;
+    for (int i = 0; i < 16; i++) if (strb[i]) word[8*i+:8] = data[8*i+:8];
+    mem[key] = word;
+  endfunction
+
+  function void write_byte(longint addr, bit [7:0] value);
+    write_word(addr & ~longint'(15), 128'(value) << (8 * (addr % 16)), 16'(1) << (addr % 16));
+  endfunction
+
+  function bit [7:0] read_byte(longint addr);
+    bit [127:0] word;
+    word = read_word(addr & ~longint'(15));
+    return word[8*int'(addr%16)+:8];
+  endfunction
+
+  // Oldest pending transaction of each ID that is due, one of them at random
+  function int pick(ref bdn_tb_dram_txn pending[$], input int prefer);
+    int candidates[$];
+    bit seen[64];
+    foreach (pending[i]) begin
+      if (!seen[pending[i].id] && pending[i].ready <= now) candidates.push_back(i);
+      seen[pending[i].id] = 1'b1;
+    end
+    if (candidates.size() == 0) return -1;
+    foreach (candidates[i]) if (candidates[i] == prefer && rng.percent(continue_pct)) return prefer;
+    return candidates[rng.range(0, candidates.size()-1)];
+  endfunction
+
+  function void tick(longint cycle);
+    now = cycle;
+
+    // Write address and data
+    if (vif.awvalid && vif.awready) begin
+      bdn_tb_dram_txn txn;
+      txn = new();
+      txn.id = int'(vif.awid);
+      txn.addr = longint'(vif.awaddr);
+      txn.len = int'(vif.awlen);
+      txn.beats_done = 0;
+      check_burst("AW", txn.id, txn.addr, txn.len, int'(vif.awsize), int'(vif.awburst));
+      aw_queue.push_back(txn);
+      write_bursts++;
+    end
+    if (vif.wvalid && vif.wready) begin
+      bdn_tb_wbeat_t beat;
+      beat.data = vif.wdata;
+      beat.strb = vif.wstrb;
+      beat.last = vif.wlast;
+      w_beats.push_back(beat);
+      write_beats++;
+    end
+    while (aw_queue.size() > 0 && w_beats.size() > 0) begin
+      bdn_tb_dram_txn txn;
+      bdn_tb_wbeat_t  beat;
+      txn  = aw_queue[0];
+      beat = w_beats.pop_front();
+      write_word(txn.addr + 16 * txn.beats_done, beat.data, beat.strb);
+      check_header_line(txn.addr + 16 * txn.beats_done, beat.data, beat.strb);
+      if (beat.last != (txn.beats_done == txn.len))
+        error($sformatf(
+              "W id %0d addr %010h WLAST=%0d on beat %0d of %0d",
+              txn.id,
+              txn.addr,
+              beat.last,
+              txn.beats_done,
+              txn.len + 1
+              ));
+      txn.beats_done++;
+      if (txn.beats_done == txn.len + 1) begin
+        void'(aw_queue.pop_front());
+        txn.ready = now + longint'(latency());
+        txn.resp  = write_error_pct > 0 && rng.percent(write_error_pct) ? 2'b10 : 2'b00;
+        txn.seq   = ++write_seq;
+        if (is_record_slot(txn.addr)) begin
+          slot_newest[txn.addr] = txn.seq;
+          slot_acked[txn.addr]  = 1'b0;
+        end
+        if (write_bursts_at.exists(txn.addr)) write_bursts_at[txn.addr]++;
+        else write_bursts_at[txn.addr] = 1;
+        apply_rules("W", txn, write_bursts_at[txn.addr]);
+        if (write_drop_pct > 0 && rng.percent(write_drop_pct)) dropped++;
+        else b_pending.push_back(txn);
+      end
+    end
+
+    // Write response
+    if (vif.bvalid && vif.bready) begin
+      b_busy = 1'b0;
+      if (b_current != null && b_current.resp == 2'b00 && slot_newest.exists(
+              b_current.addr
+          ) && slot_newest[b_current.addr] == b_current.seq)
+        slot_acked[b_current.addr] = 1'b1;
+      if (b_current != null && b_current.resp == 2'b00 && slot_newest.exists(b_current.addr))
+        slot_acked_beats[b_current.addr][b_current.len+1] = 1'b1;
+    end
+    if (!b_busy) begin
+      int index;
+      index = pick(b_pending, -1);
+      if (index >= 0) begin
+        b_current = b_pending[index];
+        vif.bid   <= 6'(b_pending[index].id);
+        vif.bresp <= b_pending[index].resp;
+        b_pending.delete(index);
+        b_busy = 1'b1;
+      end
+    end
+    vif.bvalid <= b_busy;
+
+    // Read address
+    if (vif.arvalid && vif.arready) begin
+      bdn_tb_dram_txn txn;
+      txn = new();
+      txn.id = int'(vif.arid);
+      txn.addr = longint'(vif.araddr);
+      txn.len = int'(vif.arlen);
+      txn.beats_done = 0;
+      txn.ready = now + longint'(latency());
+      txn.resp = read_error_pct > 0 && rng.percent(read_error_pct) ? 2'b10 : 2'b00;
+      check_burst("AR", txn.id, txn.addr, txn.len, int'(vif.arsize), int'(vif.arburst));
+      read_bursts++;
+      if (read_bursts_at.exists(txn.addr)) read_bursts_at[txn.addr]++;
+      else read_bursts_at[txn.addr] = 1;
+      apply_rules("R", txn, read_bursts_at[txn.addr]);
+      outstanding_reads++;
+      if (outstanding_reads > max_outstanding_reads) max_outstanding_reads = outstanding_reads;
+      if (read_drop_pct > 0 && rng.percent(read_drop_pct)) dropped++;
+      else r_pending.push_back(txn);
+    end
+
+    // Read data, interleaved across IDs
+    if (vif.rvalid && vif.rready) begin
+      r_busy = 1'b0;
+      read_beats++;
+      r_current.beats_done++;
+      if (r_current.beats_done == r_current.len + 1) begin
+        outstanding_reads--;
+        foreach (r_pending[i])
+        if (r_pending[i] == r_current) begin
+          r_pending.delete(i);
+          break;
+        end
+      end
+    end
+    if (!r_busy) begin
+      int index;
+      int prefer;
+      prefer = -1;
+      foreach (r_pending[i]) if (r_pending[i] == r_current) prefer = i;
+      index = pick(r_pending, prefer);
+      if (index >= 0) begin
+        r_current = r_pending[index];
+        vif.rid   <= 6'(r_current.id);
+        vif.rdata <= read_word(r_current.addr + 16 * r_current.beats_done);
+        vif.rresp <= r_current.resp;
+        vif.rlast <= r_current.beats_done == r_current.len;
+        r_busy = 1'b1;
+      end
+    end
+    vif.rvalid  <= r_busy;
+
+    vif.awready <= rng.percent(awready_pct);
+    vif.wready  <= rng.percent(wready_pct);
+    vif.arready <= rng.percent(arready_pct);
+  endfunction
+
+  // "A <address> <byte>" lines, hex
+  function bit preload(string path);
+    int     fd;
+    string  tag;
+    longint addr;
+    int     value;
+    int     count;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $display("[tb] ERROR cannot open %s", path);
+      return 1'b0;
+    end
+    count = 0;
+    while ($fscanf(
+        fd, "%s %h %h", tag, addr, value
+    ) == 3) begin
+      write_byte(addr, 8'(value));
+      count++;
+    end
+    $fclose(fd);
+    $display("[tb] preloaded %0d bytes from %s", count, path);
+    return 1'b1;
+  endfunction
+
+  // Every listed byte must match. bases holds the header and data bases of
+  // luma and chroma so that a mismatch can be named by tile. Besides bytes
+  // (A) a file can list headers that must read as invalid (I), lines that
+  // hold only when the repeat of a rejected tile was accepted (R) or
+  // rejected (X), and record write counts per slot (N). repair is 1 when
+  // that repeat got OKAY, 0 when it got SLVERR and -1 when there was none.
+  function int compare(string path, longint bases[4], int show, int repair = -1);
+    int     fd;
+    string  tag;
+    longint addr;
+    int     value;
+    int     count;
+    int     mismatches;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $display("[tb] ERROR cannot open %s", path);
+      return -1;
+    end
+    count = 0;
+    mismatches = 0;
+    while ($fscanf(
+        fd, "%s %h %h", tag, addr, value
+    ) == 3) begin
+      bit [7:0] actual;
+      string    problem;
+      count++;
+      problem = "";
+      if (tag == "I" || (tag == "X" && repair == 0)) begin
+        bit [15:0] header;
+        header = {read_byte(addr + 1), read_byte(addr)};
+        if (header[1:0] != 2'b00 || ^header)
+          problem = $sformatf("header %04h, invalid expected", header);
+      end else if (tag == "N") begin
+        int writes;
+        writes = write_bursts_at.exists(addr) ? write_bursts_at[addr] : 0;
+        if (writes != value) problem = $sformatf("%0d record writes, %0d expected", writes, value);
+      end else if (tag == "A" || (tag == "R" && repair == 1)) begin
+        actual = read_byte(addr);
+        if (actual != 8'(value)) problem = $sformatf("%02h, %02h expected", actual, value);
+      end else if (tag != "R" && tag != "X") begin
+        problem = $sformatf("unknown line %s", tag);
+      end
+      if (problem != "") begin
+        mismatches++;
+        if (mismatches <= show)
+          $display("[tb] ERROR dram %s %010h: %s (%s)", tag, addr, problem, describe(addr, bases));
+      end
+    end
+    $fclose(fd);
+    $display("[tb] dram compare %s: %0d lines, %0d mismatches", path, count, mismatches);
+    if (count == 0) return -1;
+    return mismatches;
+  endfunction
+
+  function string describe(longint addr, longint bases[4]);
+    longint offset;
+    for (int plane = 0; plane < 2; plane++) begin
+      offset = addr - bases[plane];
+      if (offset >= 0 && offset < 512 * 128)
+        return $sformatf(
+            "header plane %0d row %0d col %0d", plane, offset / 128, (offset % 128) / 2
+        );
+      offset = addr - bases[2+plane];
+      if (offset >= 0 && offset < 512 * 16384)
+        return $sformatf(
+            "record plane %0d row %0d col %0d byte %0d",
+            plane,
+            offset / 16384,
+            (offset % 16384) / 256,
+            offset % 256
+        );
+    end
+    return "outside the job's buffers";
+  endfunction
+endclass

@@ -1,0 +1,8 @@
+dv/tb/bdn_tb_axi_if.sv
+dv/tb/bdn_tb_apb_if.sv
+dv/tb/bdn_tb_reset_if.sv
+dv/tb/bdn_tb_pkg.sv
+dv/tb/checkers/bdn_tb_axi_check.sv
+dv/tb/checkers/bdn_tb_apb_check.sv
+dv/tb/checkers/bdn_tb_bind.sv
+dv/tb/bdn_tb_top.sv

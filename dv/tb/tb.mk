@@ -1,0 +1,15 @@
+# Top-level testbench targets, included by the top Makefile
+
+TB_TESTS ?= smoke_nv12 smoke_p010 readback_hits wrap jobs_back_to_back latency reset_traffic frame_end \
+  rewrite_tiles parity_repeat late_write_response rejected_burst job_switch_late
+TB_SEED ?= 1
+
+# Every test runs, and the target fails if any of them did
+.PHONY: tb-test perf
+tb-test:
+	@failed=0; for test in $(TB_TESTS); do \
+	  dv/tb/run.sh $$test $(TB_SEED) || failed=1; \
+	done; exit $$failed
+
+perf:
+	dv/tb/run.sh perf_p010 $(TB_SEED)

@@ -1,0 +1,115 @@
+# Top-level testbench
+
+The testbench drives `bdn_fbc` from its ports only. A codec model writes whole
+frames into the aperture and reads the reference frame back, a DRAM model sits
+on the memory port, and an APB driver programs each job and services the
+interrupt. Expected values come from the reference model in `dv/model`, which
+writes the frames, the DRAM image after each job and the decoded reference
+tiles. The testbench never computes an expected value itself.
+
+```
+dv/tb/run.sh <test> [seed]
+make -f dv/tb/tb.mk tb-test     # every CI test
+make -f dv/tb/tb.mk perf        # perf_p010, outside CI
+```
+
+`run.sh` builds the simulator once into `build/tb/obj` (again when a source
+changes), makes the case folder `build/tb/<test>` with `dv/scripts/make_case.py`
+and `dv/model/job.py`, runs it and prints PASS or FAIL. A missing ffmpeg,
+model failure, watchdog, assertion failure or any mismatch is a FAIL and exits
+nonzero. The simulation log is `build/tb/<test>/sim.log`.
+
+## Models
+
+The codec model writes each frame tile row by tile row, luma and chroma
+interleaved by row pairs, in INCR bursts of 1 to 32 whole tiles (16 in P010).
+Every access carries the job's frame parity in address bit 25, and software
+flips the parity from one job to the next. A case can replace the write order
+with a plan of its own (see below).
+Its reads follow a pattern chosen per job. The gap in front of every burst
+comes from a Markov-modulated ON-OFF source. Each state draws its gaps from an
+alias table that is built with Walker's method, and the state changes with a
+fixed probability per burst, so the sojourns are geometric. BREADY, RREADY and
+WVALID are throttled at random. A write after the last one of a frame is held
+until the job's reads have all been issued, and the next job's traffic starts
+in the cycle after the last write response, as a codec would do.
+
+The DRAM model is a sparse byte memory with 100 to 250 cycles of latency per
+transaction. Responses are reordered across IDs and read data is interleaved
+across IDs, while the order within one ID is kept. It checks INCR, 16-byte
+beats, alignment, 4 KiB crossings and WLAST. A case can give chosen
+transactions their own response and latency, picked by address and by how
+many accesses of that address came before (a record write and its retry are
+the first and second write of one slot). The model also checks that a valid
+header only lands after a record write of its own tile with the sector count
+it gives has been answered with OKAY. A header that lands while a newer write
+of the same tile is still unanswered is legal (the first of two writes of one
+tile) and is only printed.
+
+The collector gives every codec transaction a sequence number, a departure
+time (the address handshake) and a CRC-32 over its expected data. Reads must
+come back whole, in AR order and with the expected data, and write responses in
+AW order. For each job it reports the first-beat and last-beat read latency,
+the AW-to-B latency, the one-point delay variation of tile arrivals and the
+sample rates.
+
+Bound checkers in `checkers/` hold the handshake rules of both AXI ports and
+of APB: valid held until ready, payload stable while stalled, WLAST and RLAST
+on the right beat, known valids, and every valid low in reset.
+
+## Tests
+
+| Test | What it does | Checks beyond data and order |
+| --- | --- | --- |
+| `smoke_nv12` | 256x64 NV12 frame written, then read back as the next job's reference | DRAM image of both jobs |
+| `smoke_p010` | The same in P010 | DRAM image of both jobs |
+| `readback_hits` | Reads of fills in flight, ring hits, misses below the windows, then both windows walked down, at 8 and 10 bits | DRAM record reads per reference tile are printed |
+| `wrap` | Ring regions of 64 sectors for luma and then for chroma | |
+| `jobs_back_to_back` | Five jobs armed through the shadow, 8-bit, 10-bit, 8-bit, with frame size changes | DRAM image of every job |
+| `latency` | Isolated single-tile ring hits at both depths, then the same under full-rate writes | First beat at most 24 cycles isolated, 99th percentile at most 40 under writes |
+| `reset_traffic` | Reset in mid-job, an AW, an AR and an APB read in the first cycle after it, then the job again | Both probes answered with SLVERR, the read with zeros, `ILLEGAL_READS` is 1 |
+| `frame_end` | An AW and an AR in the cycle after the last write response of the last frame, with no shadow armed | Both wait for the drain and get SLVERR, the read with zeros |
+| `rewrite_tiles` | One tile written twice with new content the second time, rejected partial writes each followed by a good rewrite, and the frame read back while the next frame's last tile comes after a 4,000-cycle gap, then the same at 10 bits | Last write wins in DRAM and in the read data, one `partial_write` fault per rejected write, no job completes before its last tile |
+| `parity_repeat` | Last tile of a frame rejected for a missing strobe and repeated with the frame's parity while the next job is armed, once right after the SLVERR and once 3,000 cycles later | The repeat either repairs the frame or gets SLVERR, and the DRAM image matches whichever happened. The next frame's image matches the model with exactly one record write per slot |
+| `late_write_response` | Record write responses held past the write timeout, one while its retry is outstanding and one until its record entry is reused, then a record write that gets SLVERR twice, then the frame read back | Headers after their data, the failed tile's header invalid, `write_timeout` and `write_error` faults with the right tiles and recovered flags, the failed tile read back concealed with a `header` fault |
+| `rejected_burst` | Four-tile write burst whose last tile misses a strobe, then the frame read back, then a three-tile burst rejected the same way at 10 bits | All four headers invalid, one `partial_write` fault, the four tiles read back concealed with `header` faults |
+| `job_switch_late` | Prefetch fills at the edge of the read timeout and past it (one past two timeout periods), with the job switch before the late data arrives, and the next job's reference at the same tiles and tag | Timed-out tiles concealed with `read_timeout` faults, every read of the next job correct, `STALE_COUNT` 3 |
+| `perf_p010` | 1920x1088 P010 frame written at full rate, then read back at full rate | At least 3.8 samples per clock compressing and 7.2 decompressing |
+
+Every test also checks the ID register, the active copy of each descriptor,
+`JOB_COUNT`, an idle `STATUS` at the end, an empty fault log and the error
+counters. Every fault record must match one that the case expects (tile,
+frame tag, cause and, where given, the recovered flag), and every expected
+record must be logged. No job may complete while the codec still holds a
+write of its frame that it has not presented, except the repeat of a
+rejected tile.
+
+## Case descriptions
+
+A case in `dv/tests/cases/<test>.json` names the traffic settings and a list of
+jobs. Each job gives its frame (lavfi source, size, depth, frame index), its
+target tag and buffer set, its reference (`previous` reads the frame the job
+before wrote, anything else reads a frame that the model preloads), its window
+and ring settings, the read pattern (`none`, `raster`, `plane`, `motion`,
+`single`, `hits`) and the figures it must meet. `make_case.py` turns it into
+`case.txt`, which the testbench reads.
+
+A job can also carry a directed part, which `make_case.py` turns into an
+explicit write plan and the matching expected DRAM image, both from the
+model:
+
+| Key | Meaning |
+| --- | --- |
+| `frame_parity` | The job's parity, by default the job index modulo 2 |
+| `edits` | Changes to the generated write order: `rewrite` (a tile written again, from the second frame), `partial` (a tile written alone with a missing strobe, then again), `reject` (a burst of n tiles whose last tile misses a strobe), `gap` (the last tile alone after a number of idle cycles) and `repeat_last` (the last tile rejected, then repeated once every write is answered, after an optional gap) |
+| `alternate_index` | Source frame of the second content used by `rewrite` |
+| `dram_rules` | Response and latency of chosen record writes (`W`, target slot) or record reads (`R`, reference slot) |
+| `faults` | Expected fault records as plane, row, first and last column, cause and recovered flag (-1 for either). Rejected bursts add their `partial_write` record themselves |
+| `conceal_tiles` | Reference tiles that read back as the concealment values |
+| `check_write_counts` | Compare the number of record writes per slot with the plan |
+
+`expect_stale` at the top of a case gives the expected `STALE_COUNT`. A
+missing strobe is placed in the last beat of its tile. A rejected tile's
+header must read as invalid (mode zero, even parity) and its slot is not
+compared, because the records of a rejected burst may reach DRAM before the
+invalidation.
