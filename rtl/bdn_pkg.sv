@@ -125,9 +125,9 @@ package bdn_pkg;
   localparam logic [2:0] AXI_SIZE_16 = 3'd4;
 
   typedef struct packed {
-    logic               plane;
-    logic [ROW_W-1:0]   row;
-    logic [COL_W-1:0]   col;
+    logic             plane;
+    logic [ROW_W-1:0] row;
+    logic [COL_W-1:0] col;
   } tile_pos_t;
 
   typedef struct packed {
@@ -139,75 +139,75 @@ package bdn_pkg;
   } tile_header_t;
 
   typedef struct packed {
-    logic [CRC_W-1:0]                  crc;
+    logic [CRC_W-1:0]                   crc;
     logic [TILE_ROWS-1:0][LENGTH_W-1:0] length;
   } tile_prefix_t;
 
   // Active job descriptor
   typedef struct packed {
-    logic                       depth10;
-    logic                       conceal_slverr;
-    logic [WINDOW_W-1:0]        width_tiles;
-    logic [ROW_W:0]             height_rows;
-    logic [TAG_W-1:0]           target_tag;
-    logic [TAG_W-1:0]           reference_tag;
-    logic [1:0][BASE_W-1:0]     target_header_base;
-    logic [1:0][BASE_W-1:0]     target_data_base;
-    logic [1:0][BASE_W-1:0]     reference_header_base;
-    logic [1:0][BASE_W-1:0]     reference_data_base;
-    logic [1:0][WINDOW_W-1:0]   window_rows;
-    logic [1:0][WINDOW_W-1:0]   trailing_rows;
-    logic [SECTOR_W:0]          luma_sectors;
-    logic [TIMEOUT_W-1:0]       read_timeout;
-    logic [TIMEOUT_W-1:0]       write_timeout;
-    logic [2:0][SAMPLE_W-1:0]   conceal_value;
+    logic                     depth10;
+    logic                     conceal_slverr;
+    logic [WINDOW_W-1:0]      width_tiles;
+    logic [ROW_W:0]           height_rows;
+    logic [TAG_W-1:0]         target_tag;
+    logic [TAG_W-1:0]         reference_tag;
+    logic [1:0][BASE_W-1:0]   target_header_base;
+    logic [1:0][BASE_W-1:0]   target_data_base;
+    logic [1:0][BASE_W-1:0]   reference_header_base;
+    logic [1:0][BASE_W-1:0]   reference_data_base;
+    logic [1:0][WINDOW_W-1:0] window_rows;
+    logic [1:0][WINDOW_W-1:0] trailing_rows;
+    logic [SECTOR_W:0]        luma_sectors;
+    logic [TIMEOUT_W-1:0]     read_timeout;
+    logic [TIMEOUT_W-1:0]     write_timeout;
+    logic [2:0][SAMPLE_W-1:0] conceal_value;
   } job_desc_t;
 
   typedef struct packed {
-    logic               recovered;
-    fault_cause_e       cause;
-    logic [TAG_W-1:0]   tag;
-    tile_pos_t          pos;
+    logic             recovered;
+    fault_cause_e     cause;
+    logic [TAG_W-1:0] tag;
+    tile_pos_t        pos;
   } fault_record_t;
 
   // Aperture to compressor, one half tile row per transfer
   typedef struct packed {
-    tile_pos_t                               pos;
-    logic                                    invalidate;
-    logic                                    last;
-    logic [BEAT_SAMPLES-1:0][SAMPLE_W-1:0]   samples;
+    tile_pos_t                             pos;
+    logic                                  invalidate;
+    logic                                  last;
+    logic [BEAT_SAMPLES-1:0][SAMPLE_W-1:0] samples;
   } tile_xfer_t;
 
   // Compressor to write engine, one record word per transfer
   typedef struct packed {
-    tile_pos_t            pos;
-    tile_header_t         header;
-    logic                 last;
-    logic [WORD_W-1:0]    data;
+    tile_pos_t         pos;
+    tile_header_t      header;
+    logic              last;
+    logic [WORD_W-1:0] data;
   } record_word_t;
 
   // Write engine to header manager, the outcome of a tile's data write
   typedef struct packed {
-    tile_pos_t            pos;
-    tile_header_t         header;
+    tile_pos_t    pos;
+    tile_header_t header;
   } data_ack_t;
 
   // Header manager to write engine, one combined header line
   typedef struct packed {
-    logic [DRAM_ADDR_W-1:0]  addr;
-    logic [AXI_STRB_W-1:0]   strb;
-    logic [WORD_W-1:0]       data;
+    logic [DRAM_ADDR_W-1:0] addr;
+    logic [AXI_STRB_W-1:0]  strb;
+    logic [WORD_W-1:0]      data;
   } header_line_t;
 
   // Fetch engine to header manager, one header beat from DRAM
   typedef struct packed {
-    logic                plane;
-    logic [ROW_W-1:0]    row;
-    logic [2:0]          beat;
-    logic                miss;
-    logic                error;
-    fault_cause_e        cause;
-    logic [WORD_W-1:0]   data;
+    logic              plane;
+    logic [ROW_W-1:0]  row;
+    logic [2:0]        beat;
+    logic              miss;
+    logic              error;
+    fault_cause_e      cause;
+    logic [WORD_W-1:0] data;
   } header_beat_t;
 
   // Header lookup result
@@ -218,33 +218,33 @@ package bdn_pkg;
   } lookup_status_e;
 
   typedef struct packed {
-    lookup_status_e  status;
-    fault_cause_e    cause;
-    tile_header_t    header;
+    lookup_status_e status;
+    fault_cause_e   cause;
+    tile_header_t   header;
   } header_lookup_t;
 
   // Tile index entry
   typedef struct packed {
-    entry_state_e         state;
-    fault_cause_e         cause;
-    logic [SECTOR_W-1:0]  sector;
-    tile_header_t         header;
+    entry_state_e        state;
+    fault_cause_e        cause;
+    logic [SECTOR_W-1:0] sector;
+    tile_header_t        header;
   } index_entry_t;
 
   // Ring index read result
   typedef struct packed {
-    logic          in_window;
-    logic          advance;
+    logic             in_window;
+    logic             advance;
     logic [ROW_W-1:0] retire_upto;
-    index_entry_t  entry;
+    index_entry_t     entry;
   } index_result_t;
 
   // Ring fill write, one record word from DRAM
   typedef struct packed {
-    logic                     plane;
-    logic [SECTOR_W-1:0]      sector;
-    logic [WORD_INDEX_W-1:0]  index;
-    logic [WORD_W-1:0]        data;
+    logic                    plane;
+    logic [SECTOR_W-1:0]     sector;
+    logic [WORD_INDEX_W-1:0] index;
+    logic [WORD_W-1:0]       data;
   } fill_word_t;
 
   // Record load request into a decompressor
@@ -268,19 +268,19 @@ package bdn_pkg;
 
   // Dispatch of one tile read to a decompressor
   typedef struct packed {
-    tile_pos_t            pos;
-    tile_header_t         header;
-    load_source_e         source;
-    fault_cause_e         cause;
-    logic                 slverr;
-    logic                 shared;
+    tile_pos_t    pos;
+    tile_header_t header;
+    load_source_e source;
+    fault_cause_e cause;
+    logic         slverr;
+    logic         shared;
   } dispatch_t;
 
   // Decompressor to aperture, one output beat in raster order
   typedef struct packed {
-    logic                                    last;
-    logic                                    slverr;
-    logic [BEAT_SAMPLES-1:0][SAMPLE_W-1:0]   samples;
+    logic                                  last;
+    logic                                  slverr;
+    logic [BEAT_SAMPLES-1:0][SAMPLE_W-1:0] samples;
   } read_beat_t;
 
   // Helpers
@@ -303,6 +303,31 @@ package bdn_pkg;
       feedback = crc[15] ^ data[i];
       crc = {crc[14:0], 1'b0} ^ (feedback ? 16'h1021 : 16'h0000);
     end
+    return crc;
+  endfunction
+
+  // The same CRC step as an XOR matrix over {crc, word}, so that synthesis
+  // builds a balanced tree per bit instead of a 128-deep chain
+  localparam int unsigned CRC_IN_W = CRC_W + WORD_W;
+
+  function automatic logic [CRC_W-1:0][CRC_IN_W-1:0] crc_matrix();
+    logic [CRC_W-1:0][CRC_IN_W-1:0] matrix;
+    logic [CRC_IN_W-1:0] unit;
+    logic [CRC_W-1:0] column;
+    for (int b = 0; b < CRC_IN_W; b++) begin
+      unit   = CRC_IN_W'(1) << b;
+      column = crc_word(unit[CRC_IN_W-1:WORD_W], unit[WORD_W-1:0]);
+      for (int o = 0; o < CRC_W; o++) matrix[o][b] = column[o];
+    end
+    return matrix;
+  endfunction
+
+  localparam logic [CRC_W-1:0][CRC_IN_W-1:0] CRC_MATRIX = crc_matrix();
+
+  function automatic logic [CRC_W-1:0] crc_word_parallel(input logic [CRC_W-1:0] crc_in,
+                                                         input logic [WORD_W-1:0] data);
+    logic [CRC_W-1:0] crc;
+    for (int o = 0; o < CRC_W; o++) crc[o] = ^(CRC_MATRIX[o] &{crc_in, data});
     return crc;
   endfunction
 

@@ -48,24 +48,8 @@ module bdn_compressor_assembler
   localparam int unsigned CHUNK_LENGTH_W = $clog2(WORD_W + 1);
   localparam int unsigned FILL_W = $clog2(WORD_W);
   localparam int unsigned RECORD_BITS = MAX_WORDS * WORD_W;
-  localparam int unsigned CRC_IN_W = CRC_W + WORD_W;
   localparam int unsigned OUT_DEPTH = 3;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
-
-  // CRC over one word as an XOR matrix, so each bit is a balanced tree
-  function automatic logic [CRC_W-1:0][CRC_IN_W-1:0] crc_matrix();
-    logic [CRC_W-1:0][CRC_IN_W-1:0] matrix;
-    logic [CRC_IN_W-1:0] unit;
-    logic [CRC_W-1:0] column;
-    for (int b = 0; b < CRC_IN_W; b++) begin
-      unit   = CRC_IN_W'(1) << b;
-      column = crc_word(unit[CRC_IN_W-1:WORD_W], unit[WORD_W-1:0]);
-      for (int o = 0; o < CRC_W; o++) matrix[o][b] = column[o];
-    end
-    return matrix;
-  endfunction
-
-  localparam logic [CRC_W-1:0][CRC_IN_W-1:0] CRC_MATRIX = crc_matrix();
 
   typedef enum logic [2:0] {
     BUILD_IDLE,

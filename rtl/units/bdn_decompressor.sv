@@ -225,9 +225,14 @@ module bdn_decompressor
   ) : crc_q;
   assign crc_word0 = crc_first_s1 ? {crc_quad_s1[WORD_W-1:64], 16'h0000, crc_quad_s1[47:0]} :
                      crc_quad_s1[WORD_W-1:0];
-  assign crc_half = crc_word(crc_word(crc_start, crc_word0), crc_quad_s1[2*WORD_W-1:WORD_W]);
-  assign crc_full = crc_word(
-      crc_word(crc_half, crc_quad_s1[3*WORD_W-1:2*WORD_W]), crc_quad_s1[4*WORD_W-1:3*WORD_W]
+  assign crc_half = crc_word_parallel(
+      crc_word_parallel(crc_start, crc_word0), crc_quad_s1[2*WORD_W-1:WORD_W]
+  );
+  assign crc_full = crc_word_parallel(
+      crc_word_parallel(
+          crc_half, crc_quad_s1[3*WORD_W-1:2*WORD_W]
+      ),
+      crc_quad_s1[4*WORD_W-1:3*WORD_W]
   );
   assign crc_next = crc_full_s1 ? crc_full : crc_half;
 
