@@ -29,19 +29,7 @@ run_mutant() {
   local copy=$work/$id
   mkdir -p "$copy"
   (cd "$root" && git ls-files -co --exclude-standard | grep -v '^build/' | tar -cf - -T -) | tar -xf - -C "$copy"
-  if ! python3 - "$copy/$file" "$line" "$old" "$new" <<'PY'; then
-import sys
-path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
-lines = open(path).read().split("\n")
-if number > len(lines) or lines[number - 1].strip() != old:
-    hits = [i for i, text in enumerate(lines) if text.strip() == old]
-    if len(hits) != 1:
-        sys.exit(f"line gone: {path}:{number}")
-    number = hits[0] + 1
-indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
-lines[number - 1] = indent + new
-open(path, "w").write("\n".join(lines))
-PY
+  if ! python3 "$root/dv/mutants/apply.py" "$copy/$file" "$line" "$old" "$new"; then
     echo "error" > "$work/$id.result"
     echo "$id ERROR: line gone, could not apply"
     return

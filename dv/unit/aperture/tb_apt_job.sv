@@ -1202,6 +1202,15 @@ module tb_apt_job;
 
     // Registers
     apb_expect(12'h000, 32'hBDF0_0001);
+
+    // Reset values
+    for (int offset = 'h008; offset <= 'h028; offset += 4) apb_expect(12'(offset), 32'h0);
+    for (int offset = 'h040; offset <= 'h07C; offset += 4) begin
+      if (offset != 'h05C) begin
+        apb_expect(12'(offset), 32'h0);
+        apb_expect(12'(offset + 'h80), 32'h0);
+      end
+    end
     apb_expect_error(1'b0, 12'h004);
     apb_expect_error(1'b1, 12'h000);
     apb_expect_error(1'b0, 12'h05C);
