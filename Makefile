@@ -17,9 +17,10 @@ ci: lint test elab mutants-ci
 lint:
 	verilator --lint-only -Wall --top-module bdn_fbc rtl/lint.vlt -f $(RTL_F)
 	verilator --lint-only -Wall --top-module bdn_fbc rtl/lint.vlt -f $(RTL_F) -f $(CHECK_F)
-	verilator --lint-only -Wall --top-module bdn_fbc rtl/lint.vlt -DBDN_FAKERAM -f $(RTL_F)
+	verilator --lint-only -Wall --top-module bdn_fbc rtl/lint.vlt -DBDN_FAKERAM -f syn/macros.f -f $(RTL_F)
 	slang -Werror --top bdn_fbc -f $(RTL_F)
 	slang -Werror --top bdn_fbc -f $(RTL_F) -f $(CHECK_F)
+	slang -Werror --top bdn_fbc -DBDN_FAKERAM -f syn/macros.f -f $(RTL_F)
 
 test:
 	bash dv/scripts/run_tests.sh ci

@@ -1,0 +1,48 @@
+# OpenROAD flow configuration for Bandon-FBC on ASAP7, one unit or the block
+
+BDN_SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+BDN_ROOT ?= $(abspath $(BDN_SYN_DIR)/..)
+UNIT ?= bdn_fbc
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
+
+# Sources
+#
+# The file list holds one path per line, relative to the repository root.
+BDN_SOURCES = $(shell sed -e 's|//.*||' -e '/^[[:space:]]*$$/d' $(BDN_ROOT)/rtl/bdn_fbc.f)
+export VERILOG_FILES = $(addprefix $(BDN_ROOT)/,$(BDN_SOURCES))
+export VERILOG_DEFINES = -DBDN_FAKERAM
+export SDC_FILE = $(BDN_SYN_DIR)/constraint.sdc
+
+# Synthesis
+#
+# The block and the decompressor are mapped module by module, because ABC
+# stalls on the flattened lane parsers. The other units are mapped flat.
+export SYNTH_HIERARCHICAL ?= $(if $(filter bdn_fbc bdn_decompressor,$(UNIT)),1,0)
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE =
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# RAM macros
+BDN_MACROS = fakeram7_2048x39 \
+             fakeram_256x128 \
+             fakeram_256x64 \
+             fakeregfile_128x64 \
+             fakeregfile_64x64 \
+             fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach macro,$(BDN_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(BDN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Floorplan
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.55
+export MACRO_PLACE_HALO = 2 2
