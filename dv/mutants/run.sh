@@ -40,9 +40,11 @@ run_mutant() {
     echo "killed" > "$work/$id.result"
     echo "$id killed ($unit $file:$line) by $test"
   elif [[ $status -eq 0 ]]; then
-    if [[ -f $waivers ]] && grep -q "^$id"$'\t' "$waivers"; then
-      echo "waived" > "$work/$id.result"
-      echo "$id survived, waived: $(grep "^$id"$'\t' "$waivers" | cut -f2)"
+    local kind
+    kind=$(grep -P "^$id\t" "$waivers" 2>/dev/null | cut -f2)
+    if [[ -n $kind ]]; then
+      echo "$kind" > "$work/$id.result"
+      echo "$id survived, $kind: $(grep -P "^$id\t" "$waivers" | cut -f3)"
     else
       echo "survived" > "$work/$id.result"
       echo "$id SURVIVED ($unit $file:$line: $old -> $new) under $test"
@@ -74,11 +76,16 @@ count() { cat "$work"/*.result 2>/dev/null | grep -cx "$1"; }
 killed=$(count killed)
 survived=$(count survived)
 waived=$(count waived)
+equivalent=$(count equivalent)
 errors=$(count error)
-missing=$((ran - killed - survived - waived - errors))
-echo "mutants ($mode): $ran run, $killed killed, $survived survived, $waived waived, $errors errors, $missing without a result"
+missing=$((ran - killed - survived - waived - equivalent - errors))
+echo "mutants ($mode): $ran run, $killed killed, $survived survived, $equivalent equivalent, $waived waived, $errors errors, $missing without a result"
 if [[ $ran -eq 0 ]]; then
   echo "mutants: no row selected"
+  exit 1
+fi
+if [[ $(grep -cP '^M\d+\twaived\t' "$waivers") -gt 2 ]]; then
+  echo "mutants: more than two rows are waived"
   exit 1
 fi
 [[ $survived -eq 0 && $errors -eq 0 && $missing -eq 0 ]]
