@@ -157,6 +157,15 @@ values, or with SLVERR on every beat when the job asks for it. The causes,
 where they are found and the log format are listed in the interface
 document.
 
+A fault found on a ring tile also marks its index entry, so later reads
+conceal it at once. The mark carries the tile's full row, and the fetch engine
+drops it when the row slot holds another row by then, because the window may
+have moved on while the tile was decoding. A record that disagrees with its header is to be read once more from its slot
+with the sector count that its prefix implies, and the CRC over that read
+decides between a header fault (the read passes) and a length fault (it
+fails). That verify read is not built yet. Its mark will follow the same rule,
+because it ends 100 to 250 cycles later, when the slot may hold a new row.
+
 Trackers and generations
 ------------------------
 

@@ -1,0 +1,171 @@
+Design review
+=============
+
+The architecture was reviewed twice before and during the RTL work by
+reviewers who had only the requirements and the plan. Each finding below is a
+case that breaks the plan as it stood, the fix that went into the design or
+the documents, and the test or run that covers it. Test names are the case
+files in ``dv/tests/cases`` (top level, run by ``make test``), the unit bench
+runs in ``dv/unit``, the Murphi models in ``dv/formal/murphi`` and the proofs in
+``dv/formal``.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - The codec starts frame N+1 right after the last write response of
+       frame N, while frame N still drains. Its accesses are served by the old
+       job.
+     - High
+     - Once every tile of the frame has been written, accesses of the next
+       frame are held until the next job is active, or answered with SLVERR
+       when none is armed. The frame parity bit (S1) now tells the two frames
+       apart.
+     - ``frame_end``, ``parity_repeat``, the aperture bench (a frame filled
+       with and without a job armed behind it)
+   * - R2
+     - A job switch empties the ring while a fill of the old job is still in
+       flight, and the late fill lands on a tile of the new job.
+     - High
+     - A job completes only when every DRAM read has ended. Trackers keep
+       their generation across the switch, and stale data is dropped.
+     - ``job_switch_late``, fetch bench ``jobs_s5`` and ``lost_s7``,
+       ``read_protocol.m``
+   * - R3
+     - Counting writes ends a job early when a tile is written twice, and never
+       when a rejected tile is not repeated.
+     - High
+     - A bitmap of written or rejected tiles, cleared at job start, counts
+       distinct tiles.
+     - ``rewrite_tiles``
+   * - R4
+     - Reset of the block alone leaves the codec, the interconnect and DRAM in
+       the middle of bursts.
+     - High
+     - The block's reset is the reset of both AXI ports and the APB port, and
+       the partners are reset with it. PREADY and every valid output are low in
+       reset.
+     - ``reset_traffic``, the reset runs of the compressor, decompressor and
+       write engine benches
+   * - R5
+     - A write error that the retry recovers leaves no trace in the fault log.
+     - Medium
+     - Every write error and timeout is logged when seen, with a recovered
+       flag, and a second record follows when the retry fails.
+     - ``late_write_response``, write engine bench ``errors_s3``, ``drops_s4``
+       and ``late_s7``
+   * - R6
+     - A header with two flipped bits passes parity and looks like a record
+       whose length field is corrupt, so the wrong cause is logged.
+     - Medium
+     - A record that disagrees with its header is to be read once more with
+       the sector count its prefix implies, and the CRC over that read decides
+       the cause. Not built yet (known issue).
+     - None yet. The model's ``logged_cause`` gives the expected cause.
+   * - R7
+     - A read that starts late in a tile cannot return its first beat within
+       24 cycles.
+     - High
+     - Reads, like writes, cover whole tiles, so every accepted read starts at
+       beat 0 of a tile.
+     - ``latency``, the aperture bench (illegal reads get SLVERR)
+   * - R8
+     - Reading one tile in four row-sized requests decodes it four times and
+       queues the last request past 40 cycles.
+     - Medium
+     - Reads cover whole tiles, and a request for the tile a decompressor has
+       just been given shares that decode.
+     - Decompressor bench (shared dispatches), fetch bench (shared counts),
+       ``readback_hits``
+   * - R9
+     - With eight miss entries and one window for both planes, a codec that
+       reads all of luma before chroma gets about 6.3 samples per clock.
+     - High
+     - Each plane has its own window and ring region, and the miss buffer has
+       16 entries.
+     - ``perf_p010`` (planes interleaved), ``perf_p010_plane`` (plane order),
+       run by ``make perf``
+   * - R10
+     - Two codewords per clock through one bit-pointer loop do not close at
+       2.5 ns.
+     - Medium
+     - Both unary parts of a pair come before both remainders, so one scan
+       finds both quotients, and each parser keeps a pre-aligned window.
+     - ``make synth`` with ``UNIT=bdn_decompressor_parser``
+   * - R11
+     - The generation bit alone cannot tell two stale responses of one tracker
+       apart.
+     - Low
+     - A timed-out tracker stays out of use until its late data arrives or one
+       more timeout period passes, and the position-seeded CRC and the header's
+       frame tag catch any response that still reaches the wrong read.
+     - ``read_protocol.m``, fetch bench ``lost_s7`` and ``ring_lost_s16``,
+       ``job_switch_late``
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - The last tile of frame N is rejected, which fills the bitmap. The
+       codec's correct repeat is held, then accepted into frame N+1, which
+       then completes one tile early, and every later frame slips by one tile
+       with no fault logged.
+     - High
+     - Address bit 25 carries the frame parity. An access of the active job's
+       parity is served even after the bitmap is full, so the repeat repairs
+       frame N. An access of the other parity is held only once the frame is
+       complete, and one that arrives after its own frame completed gets
+       SLVERR, never a place in the next frame.
+     - ``parity_repeat``, the aperture bench (parity cases)
+   * - S2
+     - A write response that arrives after its timeout is taken as the retry's
+       response, the record entry is reused, and the retry's response then
+       acknowledges another tile's data.
+     - High
+     - Write IDs carry a generation, and an entry and its ID are not reused
+       until every attempt has answered or one more timeout period has passed.
+     - ``late_write_response``, write engine bench ``late_s7``
+   * - S3
+     - A verify read ends after the window has moved on and its row slot holds
+       a new row, so the fault mark lands on a good tile.
+     - Medium
+     - A fault mark carries the full tile row and is dropped when the slot no
+       longer holds that row. The marks of the decompressors already follow
+       this rule. The verify read itself is not built.
+     - Planned test in the verification document
+   * - S4
+     - Tiles of a rejected burst that were complete reach the compressor, and
+       their valid headers land in DRAM after the invalid ones.
+     - High
+     - Invalidations travel in order behind the tile's records, wait for the
+       tile's earlier write, and a header line is not written again while an
+       earlier write of the same line is unanswered.
+     - ``rejected_burst``
+   * - S5
+     - The codec skips a run of rows (after an intra refresh) and reads below
+       the window. Only reads inside the window advance it, so it is stranded
+       and every later read misses.
+     - Medium
+     - After four reads of a plane below its window with none inside it, the
+       window moves so that the last of them sits at the trailing distance,
+       and the skipped rows retire through the normal markers.
+     - Ring bench ``test_window_skip`` and ``test_window_random``, fetch bench
+       ``skip_s8`` and ``ring_skip_s12``
