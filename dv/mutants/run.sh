@@ -9,7 +9,16 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
 waivers=$root/dv/mutants/waivers.tsv
 work=$root/${BUILD:-build}/mutants
-jobs=${MUTANT_JOBS:-4}
+cores=$(nproc)
+jobs=${MUTANT_JOBS:-$((cores > 4 ? cores / 2 : 2))}
+
+# The copies differ in one line, so most of each simulator build comes from
+# the compiler cache when one is installed
+if command -v ccache > /dev/null; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR=${CCACHE_DIR:-$root/${BUILD:-build}/ccache}
+  export CCACHE_BASEDIR=$root/${BUILD:-build}/mutants
+fi
 rm -rf "$work"
 mkdir -p "$work"
 
