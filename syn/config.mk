@@ -18,9 +18,10 @@ export SDC_FILE = $(BDN_SYN_DIR)/constraint.sdc
 
 # Synthesis
 #
-# The block and the decompressor are mapped module by module, because ABC
-# stalls on the flattened lane parsers. The other units are mapped flat.
-export SYNTH_HIERARCHICAL ?= $(if $(filter bdn_fbc bdn_decompressor,$(UNIT)),1,0)
+# The block, the decompressor and the header manager are mapped module by
+# module, because ABC stalls on the flattened lane parsers and header cache.
+# The other units are mapped flat.
+export SYNTH_HIERARCHICAL ?= $(if $(filter bdn_fbc bdn_decompressor bdn_header_mgr,$(UNIT)),1,0)
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
