@@ -191,8 +191,33 @@ Faulted tiles
 A read of a tile that failed any check returns the job's concealment values
 with OKAY, or with SLVERR on every beat of that tile when ``conceal_slverr``
 is set. Luma samples read back as ``conceal_y``. Chroma samples read back as
-``conceal_cb`` in even columns and ``conceal_cr`` in odd columns. Each faulted
-tile is logged once per job.
+``conceal_cb`` in even columns and ``conceal_cr`` in odd columns.
+
+A record whose prefix disagrees with its header (the first record check of
+the tile format document) could be a corrupt record or a header with two
+flipped bits that still passes its parity. Its tile is concealed at once, and
+the fetch engine then reads the tile's slot once more with the sector count
+that the prefix implies. When the CRC over that verify read passes, the header
+was wrong and the fault is logged with cause 3 (header). When it fails, or the
+verify read ends in an error response or a timeout, the record was wrong and
+the fault is logged with cause 2 (length). A prefix that implies no legal
+record (a length out of range, a mix of raw and compressed lengths, or more
+sectors than a compressed record can have at the job's depth) is logged with
+cause 2 without a verify read. A length fault found after parsing, with a
+prefix that agrees with its header and a good CRC, is also logged with cause 2
+without a verify read. During an abort, verify reads that have not been issued
+are not issued, and their faults are logged with cause 2.
+
+Every fault on the reference side (causes 1 to 8) is logged once per tile and
+job. Job control keeps one bit per reference tile, cleared with the
+written-tile bitmap at job start, and drops any later record of a tile whose
+bit is set, whatever its cause, so the first cause found for a tile is the one
+logged. A header row read that fails therefore logs each tile of the row in
+the frame once, and repeated reads of a faulted tile outside the windows add
+no records. Faults on the write side (causes 9 to 12) are logged per event,
+as the write path section describes. Records of different tiles may reach the
+log in any order. The two records of one failed write reach it in the order
+the write engine sees the errors.
 
 DRAM layout
 -----------
@@ -220,6 +245,7 @@ Header line write             1         ``{1, line slot (4), generation}``
 Header row read               8         ``{tracker (5), generation}``
 Miss header read              1         ``{tracker (5), generation}``
 Record read                   2 to 12   ``{tracker (5), generation}``
+Verify read                   2 to 12   ``{tracker (5), generation}``
 ============================  ========  ======================================
 
 A header line covers eight consecutive tiles of one tile row (16 bytes) and
@@ -261,6 +287,7 @@ Offset   Name                   Access  Fields
 0x020    ``ECC_CORRECTED``      RO      Ring words corrected
 0x024    ``STALE_COUNT``        RO      Stale DRAM read responses dropped
 0x028    ``ILLEGAL_READS``      RO      Codec reads answered with SLVERR
+0x02C    ``REFUSED_WRITES``     RO      Codec writes answered with SLVERR
 0x040    ``FORMAT``             RW      bit 0 ``depth10``, bit 1
                                         ``conceal_slverr``, bit 2
                                         ``frame_parity``
@@ -288,7 +315,29 @@ Offset   Name                   Access  Fields
 0x07C    ``REF_DATA_C``         RW      As above
 0x0C0    Active copy            RO      0x0C0 to 0x0FC mirror 0x040 to 0x07C
                                         for the active job
+0x104    ``FAULT_COUNT``        RO      0x104 to 0x130, one per cause 1 to 12
+                                        at ``0x100 + 4 * cause``
+0x140    ``SECTORS_WRITTEN``    RO      Sectors of record writes issued to DRAM
+0x144    ``SECTORS_READ``       RO      Sectors of record and verify reads
+                                        issued to DRAM
+0x148    ``RECORD_READS``       RO      Record and verify reads issued to DRAM
+0x14C    ``HEADER_READS``       RO      Header row and miss header reads issued
+0x150    ``TILES_HIT``          RO      Codec tile requests found present
+0x154    ``TILES_MERGED``       RO      Codec tile requests that waited on a fill
+0x158    ``TILES_MISSED``       RO      Codec tile requests read through the
+                                        miss buffer
+0x15C    ``TILES_FAULTED``      RO      Codec tile requests concealed at lookup
+                                        from a known fault
 =======  =====================  ======  ==========================================
+
+The counter registers (0x014, 0x01C to 0x02C and 0x104 to 0x15C) are 32 bits
+wide, count from reset and wrap. A read does not clear them. A DRAM access is counted
+when its address handshake happens, so a retried write counts twice. Every tile
+request of a legal codec read is counted in exactly one of ``TILES_HIT``,
+``TILES_MERGED``, ``TILES_MISSED`` and ``TILES_FAULTED``, by the lookup that
+classified it, including a request that later shares another request's decode.
+``FAULT_COUNT`` counts the records that pass the once-per-tile rule above,
+whether the log had room for them or not.
 
 Registers 0x040 to 0x07C form the shadow descriptor. Software writes it and
 then writes ``CTRL.arm``. The shadow becomes active at once when no job is
@@ -312,6 +361,10 @@ Bits     Field
 The causes are numbered as follows: 1 CRC, 2 length, 3 header, 4 header frame
 tag, 5 ECC, 6 read timeout, 7 read error response, 8 header row read, 9 write
 error response, 10 write timeout, 11 header write, 12 partial write.
+
+The log holds 32 records. A record that finds the log full is dropped and
+counted in ``FAULT_OVERFLOW``, except in a cycle in which a ``FAULT_LOG`` read
+removes a record, because that read frees a place for it.
 
 Jobs
 ----

@@ -283,6 +283,31 @@ package bdn_pkg;
     logic [BEAT_SAMPLES-1:0][SAMPLE_W-1:0] samples;
   } read_beat_t;
 
+  // Decompressor to fetch engine, a record whose prefix disagrees with its
+  // header, to be read again from its slot with the prefix's sector count
+  typedef struct packed {
+    tile_pos_t            pos;
+    logic [SECTORS_W-1:0] sectors;
+  } verify_request_t;
+
+  // Fetch engine to job control, one-cycle events for the bandwidth counters
+  typedef struct packed {
+    logic                 tile_hit;
+    logic                 tile_merged;
+    logic                 tile_missed;
+    logic                 tile_faulted;
+    logic                 record_read;
+    logic [SECTORS_W-1:0] record_sectors;
+    logic                 header_read;
+  } fetch_event_t;
+
+  // Write engine to job control, one-cycle events for the bandwidth counters
+  typedef struct packed {
+    logic                 record_write;
+    logic [SECTORS_W-1:0] record_sectors;
+    logic                 header_write;
+  } write_event_t;
+
   // Helpers
 
   function automatic logic [SAMPLE_W-1:0] depth_mask(input logic depth10);

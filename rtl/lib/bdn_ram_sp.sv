@@ -27,6 +27,12 @@ module bdn_ram_sp #(
     end
   end
 
+  // Test hook for the testbench's fault injection, behavioral model only
+  function automatic void test_flip(input logic [ADDR_W-1:0] address,
+                                    input logic [$clog2(WIDTH)-1:0] bit_index);
+    memory_q[address][bit_index] = ~memory_q[address][bit_index];
+  endfunction
+
 `else
 
   localparam int unsigned FLOP_BITS_MAX = 4096;
