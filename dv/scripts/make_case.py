@@ -12,7 +12,7 @@ import numpy as np
 sys.dont_write_bytecode = True
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
 
-from bdn_model import codec, dram  # noqa: E402
+from bdn_model import codec, corrupt, dram  # noqa: E402
 from bdn_model.tiles import split  # noqa: E402
 
 HERE = os.path.dirname(os.path.abspath(__file__))
@@ -232,9 +232,9 @@ def replace_reads(path, tiles):
         target.write("\n".join(lines))
 
 
-def conceal_reads(path, tiles, conceal):
-    """Replace the expected samples of tiles whose DRAM read is made to time
-    out with the concealment values."""
+def conceal_reads(path, tiles, conceal, slverr=False):
+    """Replace the expected samples of faulted tiles with the concealment
+    values. With slverr their reads are marked S, for SLVERR on every beat."""
     with open(path) as source:
         lines = source.read().split("\n")
     out = []
@@ -243,10 +243,12 @@ def conceal_reads(path, tiles, conceal):
         line = lines[index]
         if line.startswith("R "):
             plane, row, col = (int(x) for x in line.split()[1:])
-            out.append(line)
             samples = lines[index + 1:index + 129]
             if [plane, row, col] in tiles:
                 samples = [f"{int(v):03x}" for v in codec.conceal_tile(plane, conceal).reshape(-1)]
+                if slverr:
+                    line = f"S {plane} {row} {col}"
+            out.append(line)
             out += samples
             index += 129
         else:
@@ -255,6 +257,53 @@ def conceal_reads(path, tiles, conceal):
             index += 1
     with open(path, "w") as target:
         target.write("\n".join(out) + "\n")
+
+
+def rule_address(kind, bases, row, col):
+    """DRAM address a rule matches: a record slot (R, W, E), a header row read
+    (RH), the header line of a miss header read or a header line write (RM,
+    WH)."""
+    if kind in ("R", "W", "E"):
+        return dram.slot_address(bases, row, col)
+    if kind == "RH":
+        return dram.header_address(bases, row, 0)
+    if kind in ("RM", "WH"):
+        return dram.header_address(bases, row, col - col % 8)
+    raise ValueError(f"unknown rule kind {kind}")
+
+
+def load_image(path):
+    image = dram.DramImage()
+    with open(path) as source:
+        for line in source:
+            fields = line.split()
+            if fields:
+                image.write(int(fields[1], 16), [int(fields[2], 16)])
+    return image
+
+
+def read_plan(job, width_tiles, height_rows):
+    """Explicit read bursts [plane, row, col, tiles, wait_before, wait_idle].
+    An entry ["raster", skipped tiles] expands to whole rows in raster order
+    around the skipped tiles."""
+    plan = []
+    for entry in job.get("read_plan", []):
+        if entry[0] != "raster":
+            plan.append(list(entry) + [0] * (6 - len(entry)))
+            continue
+        skipped = {tuple(tile) for tile in (entry[1] if len(entry) > 1 else [])}
+        for plane, row in raster_rows(height_rows):
+            col = 0
+            while col < width_tiles:
+                if (plane, row, col) in skipped:
+                    col += 1
+                    continue
+                end = col
+                while end < width_tiles and (plane, row, end) not in skipped:
+                    end += 1
+                plan.append([plane, row, col, end - col, 0, 0])
+                col = end
+    return plan
 
 
 def directed_lines(job, index, folder, traffic, seed, previous):
@@ -267,24 +316,73 @@ def directed_lines(job, index, folder, traffic, seed, previous):
     reference_bases = tuple(dram.PlaneBases(set_base(job["reference_set"], f"{plane}_header"),
                                             set_base(job["reference_set"], f"{plane}_data"))
                             for plane in ("luma", "chroma"))
+    preload_image = None
+    if job.get("corrupt"):
+        if not job["preload"]:
+            raise ValueError("corruptions need a preloaded reference")
+        preload_image = load_image(os.path.join(folder, "dram_preload.txt"))
     lines = []
     attempts = {}
+    faults = list(job.get("faults", []))
+    concealed = [list(tile) for tile in job.get("conceal_tiles", [])]
     for rule in job.get("dram_rules", []):
         plane, row, col = rule["tile"]
-        bases = target_bases if rule["kind"] == "W" else reference_bases
-        address = dram.slot_address(bases[plane], row, col)
-        lines.append("dram_rule {} {:x} {} {} {}".format(rule["kind"], address, rule.get("nth", 1), rule.get("resp", 0),
-                                                        rule["latency"]))
-        if rule["kind"] == "W" and rule.get("resp", 0) != 0:
+        bases = target_bases if rule["kind"][0] == "W" else reference_bases
+        address = rule_address(rule["kind"], bases[plane], row, col)
+        lines.append("dram_rule {} {:x} {} {} {}".format(rule["kind"][0], address, rule.get("nth", 1),
+                                                        rule.get("resp", 0), rule["latency"]))
+        write_timeout = job.get("timeouts", [4000, 4000])[1]
+        if rule["kind"] == "W" and (rule.get("resp", 0) != 0 or rule["latency"] > write_timeout):
             attempts.setdefault((plane, row, col), set()).add(rule.get("nth", 1))
+        # A rule with an expected cause faults its tile. A failed header
+        # row read faults every tile of the row in the frame, and a failed
+        # miss header read every tile of its header line.
+        if "expect" in rule:
+            columns = [col]
+            if rule["kind"] == "RH":
+                columns = range(width // 32)
+            elif rule["kind"] == "RM":
+                columns = range(col - col % 8, min(col - col % 8 + 8, width // 32))
+            for column in columns:
+                faults.append([plane, row, column, column, rule["expect"], rule.get("recovered", -1)])
+                if rule["kind"] in ("R", "RH") or column == col:
+                    concealed.append([plane, row, column])
     failed = [tile for tile, nths in attempts.items() if {1, 2} <= nths]
 
-    for fault in job.get("faults", []):
+    used = set()
+    for entry in job.get("corrupt", []):
+        # A tile whose record does not allow the corruption gives its place
+        # to the next column of the row
+        plane, row, col = entry[1:4]
+        for step in range(width // 32):
+            column = (col + step) % (width // 32)
+            if (plane, row, column) in used:
+                continue
+            try:
+                cause = corrupt.apply(preload_image, reference_bases, [entry[0], plane, row, column] + entry[4:],
+                                      job["reference_tag"], depth)
+                break
+            except ValueError:
+                continue
+        else:
+            raise ValueError(f"no tile in row {row} of plane {plane} allows {entry}")
+        col = column
+        used.add((plane, row, col))
+        faults.append([plane, row, col, col, codec.CAUSE_CODES[cause], -1])
+        concealed.append([plane, row, col])
+    if job.get("corrupt"):
+        with open(os.path.join(folder, "dram_preload.txt"), "w") as target:
+            target.write("".join(f"A {addr:010x} {byte:02x}\n" for addr, byte in preload_image.written()))
+
+    for fault in faults:
         plane, row, low, high, cause, recovered = fault
         tag = job["target_tag"] if cause >= 9 else job["reference_tag"]
         lines.append(f"fault {plane} {row} {low} {high} {tag} {cause} {recovered}")
-    if job.get("conceal_tiles"):
-        conceal_reads(os.path.join(folder, "reads_expect.txt"), job["conceal_tiles"], job["conceal"])
+    if concealed:
+        conceal_reads(os.path.join(folder, "reads_expect.txt"), concealed, job["conceal"],
+                      job.get("conceal_slverr", False))
+    for entry in read_plan(job, width // 32, height // 4):
+        lines.append("rburst " + " ".join(str(int(x)) for x in entry))
     if job.get("reference") == "previous" and previous is not None and previous.get("alternate_tiles"):
         replace_reads(os.path.join(folder, "reads_expect.txt"), previous["alternate_tiles"])
     if "edits" not in job and "dram_rules" not in job:
@@ -357,6 +455,8 @@ def main(argv=None):
     lines.append(f"timeout_cycles {int(case.get('timeout_cycles', 2000000))}")
     if case.get("idle_probe"):
         lines.append("idle_probe 1")
+    if "scenario" in case:
+        lines.append(" ".join(["scenario", case["scenario"]] + [str(int(a)) for a in case.get("scenario_args", [])]))
     if "reset" in case:
         lines.append("reset {} {}".format(*case["reset"]))
     if len(jobs) > SETS - 2:

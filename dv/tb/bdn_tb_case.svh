@@ -33,6 +33,7 @@ class bdn_tb_job_desc;
   string alt_luma;
   string alt_chroma;
   bdn_tb_burst_t write_plan[$];
+  bdn_tb_burst_t read_plan[$];
   bdn_tb_fault_t faults[$];
   string expect_path;
   string reads_path;
@@ -105,6 +106,8 @@ class bdn_tb_case;
   int                reset_after;
   int                expect_stale;
   bdn_tb_dram_rule_t dram_rules      [ $];
+  string             scenario;
+  int                scenario_args   [ $];
   bdn_tb_onoff       write_source;
   bdn_tb_onoff       read_source;
   int                errors;
@@ -124,6 +127,7 @@ class bdn_tb_case;
     reset_job = -1;
     reset_after = 0;
     expect_stale = 0;
+    scenario = "";
     write_source = new();
     read_source = new();
     errors = 0;
@@ -171,6 +175,13 @@ class bdn_tb_case;
         "idle_probe": void'($sscanf(line, "%s %d", key, idle_probe));
         "reset": void'($sscanf(line, "%s %d %d", key, reset_job, reset_after));
         "expect_stale": void'($sscanf(line, "%s %d", key, expect_stale));
+        "scenario": begin
+          int values[8];
+          int count;
+          count = $sscanf(line, "%s %s %d %d %d %d %d %d %d %d", key, scenario, values[0], values[1],
+                          values[2], values[3], values[4], values[5], values[6], values[7]);
+          for (int i = 0; i < count - 2; i++) scenario_args.push_back(values[i]);
+        end
         "dram_rule": begin
           bdn_tb_dram_rule_t rule;
           void'($sscanf(
@@ -267,6 +278,15 @@ class bdn_tb_case;
         burst.wait_writes = fields[7] != 0;
         burst.repair = fields[8] != 0;
         job.write_plan.push_back(burst);
+      end
+      "rburst": begin
+        bdn_tb_burst_t burst;
+        int            fields[6];
+        void'($sscanf(line, "%s %d %d %d %d %d %d", key, fields[0], fields[1], fields[2], fields[3],
+                      fields[4], fields[5]));
+        burst = '{fields[0], fields[1], fields[2], fields[3], fields[4], fields[5] != 0, -1, 1'b0,
+                  1'b0, 1'b0};
+        job.read_plan.push_back(burst);
       end
       "fault": begin
         bdn_tb_fault_t fault;

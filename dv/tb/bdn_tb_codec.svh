@@ -56,6 +56,7 @@ class bdn_tb_codec;
   bdn_tb_txn                          ar_txn;
   bit                                 job_started;
   bit                                 probe_after_last;
+  bit                                 paused;
 
   function new(virtual bdn_tb_axi_if #(32, 6, 128) vif, longint seed, bdn_tb_collector collector);
     this.vif = vif;
@@ -68,6 +69,7 @@ class bdn_tb_codec;
     wvalid_pct = 100;
     released = -1;
     probe_after_last = 1'b0;
+    paused = 1'b0;
     reset();
   endfunction
 
@@ -190,8 +192,12 @@ class bdn_tb_codec;
             $sformatf(
             "no expected data for reference tile %0d/%0d/%0d", burst.plane, burst.row, burst.col + t
             ));
-      for (int b = 0; b < per_tile; b++)
-      txn.expected.push_back(frame.beat(burst.plane, burst.row, burst.col + t, b));
+      for (int b = 0; b < per_tile; b++) begin
+        txn.expected.push_back(frame.beat(burst.plane, burst.row, burst.col + t, b));
+        if (is_read)
+          txn.beat_resp.push_back(
+              frame.tile_slverr[frame.tile_key(burst.plane, burst.row, burst.col + t)] ? 2'b10 : 2'b00);
+      end
     end
     return txn;
   endfunction
@@ -259,7 +265,7 @@ class bdn_tb_codec;
 
     // Write address
     if (aw_gap > 0) aw_gap--;
-    if (!aw_busy && aw_gap == 0 && job != null && job.writes.size() > 0) begin
+    if (!aw_busy && !paused && aw_gap == 0 && job != null && job.writes.size() > 0) begin
       bit hold;
       hold = job.reads_first && (job.reads.size() > 0 || ar_busy || collector.reads.size() > 0);
       if (job.writes.size() == 1 && (job.reads.size() > 0 || ar_busy)) hold = 1'b1;
@@ -297,7 +303,7 @@ class bdn_tb_codec;
 
     // Read address
     if (ar_gap > 0) ar_gap--;
-    if (!ar_busy && ar_gap == 0 && job != null && job.reads.size() > 0) begin
+    if (!ar_busy && !paused && ar_gap == 0 && job != null && job.reads.size() > 0) begin
       bdn_tb_burst_t burst;
       bit            hold;
       burst = job.reads[0];

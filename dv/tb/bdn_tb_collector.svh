@@ -19,6 +19,10 @@ class bdn_tb_txn;
   int                  strobe_beat        = -1;
   bit                  resp_any;
   bit          [127:0] expected      [$];
+  bit          [  1:0] beat_resp     [$];
+  bit                  lenient;
+  bit          [127:0] concealed     [$];
+  bit                  tile_concealed[$];
 endclass
 
 // Per-job figures
@@ -171,13 +175,14 @@ class bdn_tb_collector;
             txn.col,
             id
             ));
-    if (resp != txn.expect_resp)
+    if (txn.lenient) check_lenient_beat(txn, data, resp, per_tile);
+    else if (resp != (txn.received < txn.beat_resp.size() ? txn.beat_resp[txn.received] : txn.expect_resp))
       error($sformatf(
             "read seq %0d beat %0d resp %0d, %0d expected (tile %0d/%0d/%0d)",
             txn.seq,
             txn.received,
             resp,
-            txn.expect_resp,
+            txn.received < txn.beat_resp.size() ? txn.beat_resp[txn.received] : txn.expect_resp,
             txn.plane,
             txn.row,
             txn.col
@@ -195,7 +200,7 @@ class bdn_tb_collector;
             now - txn.departure
         );
     end
-    if (txn.received < txn.expected.size() && data != txn.expected[txn.received]) begin
+    if (!txn.lenient && txn.received < txn.expected.size() && data != txn.expected[txn.received]) begin
       data_mismatches++;
       error($sformatf(
             "read seq %0d tile %0d/%0d/%0d beat %0d: got %032h expected %032h",
@@ -219,7 +224,7 @@ class bdn_tb_collector;
             "read seq %0d RLAST=%0d on beat %0d of %0d", txn.seq, last, txn.received - 1, txn.beats
             ));
     if (last || txn.received == txn.beats) begin
-      if (txn.running != txn.code)
+      if (!txn.lenient && txn.running != txn.code)
         error($sformatf(
               "read seq %0d integrity code %08h, %08h expected", txn.seq, txn.running, txn.code));
       stats.read_total.add(now - txn.departure);
@@ -228,6 +233,29 @@ class bdn_tb_collector;
       stats.last_read_arrival = now;
       next_read_arrival++;
       void'(reads.pop_front());
+    end
+  endfunction
+
+  // A read outstanding at an abort returns each tile either whole with OKAY
+  // or as concealment with SLVERR on every beat
+  function void check_lenient_beat(bdn_tb_txn txn, bit [127:0] data, bit [1:0] resp, int per_tile);
+    int tile;
+    bit concealed;
+    tile = txn.received / per_tile;
+    if (txn.received % per_tile == 0) txn.tile_concealed.push_back(resp != 2'b00);
+    concealed = txn.tile_concealed[tile];
+    if (resp != (concealed ? 2'b10 : 2'b00))
+      error($sformatf(
+            "read seq %0d tile %0d/%0d/%0d beat %0d resp %0d mixed with resp %0d in one tile",
+            txn.seq, txn.plane, txn.row, txn.col + tile, txn.received % per_tile, resp,
+            concealed ? 2 : 0));
+    else if (data != (concealed ? txn.concealed[txn.received] : txn.expected[txn.received])) begin
+      data_mismatches++;
+      error($sformatf(
+            "read seq %0d tile %0d/%0d/%0d beat %0d after abort: got %032h expected %032h (%s)",
+            txn.seq, txn.plane, txn.row, txn.col + tile, txn.received % per_tile, data,
+            concealed ? txn.concealed[txn.received] : txn.expected[txn.received],
+            concealed ? "concealment" : "data"));
     end
   endfunction
 

@@ -2,6 +2,7 @@
 
 // A DRAM transaction that gets a chosen response and latency, picked by
 // kind (W or R), address and the how-many-th access of that address it is
+// (0 for every access)
 typedef struct {
   string  kind;
   longint addr;
@@ -17,6 +18,7 @@ class bdn_tb_dram_txn;
   int           beats_done;
   int           seq;
   longint       ready;
+  longint       issued;
   bit     [1:0] resp;
 endclass
 
@@ -157,7 +159,8 @@ class bdn_tb_dram;
   // Latency and response of one transaction from a matching rule
   function void apply_rules(string kind, bdn_tb_dram_txn txn, int count);
     foreach (rules[i]) begin
-      if (rules[i].kind == kind && rules[i].addr == txn.addr && rules[i].nth == count) begin
+      if (rules[i].kind == kind && rules[i].addr == txn.addr &&
+          (rules[i].nth == count || rules[i].nth == 0)) begin
         txn.ready = now + longint'(rules[i].latency);
         txn.resp  = 2'(rules[i].resp);
         $display("[tb] dram: %s %010h access %0d gets resp %0d after %0d cycles (cycle %0d)", kind,
@@ -258,7 +261,7 @@ class bdn_tb_dram;
     return candidates[rng.range(0, candidates.size()-1)];
   endfunction
 
-  function void tick(longint cycle);
+  virtual function void tick(longint cycle);
     now = cycle;
 
     // Write address and data
@@ -269,6 +272,7 @@ class bdn_tb_dram;
       txn.addr = longint'(vif.awaddr);
       txn.len = int'(vif.awlen);
       txn.beats_done = 0;
+      txn.issued = now;
       check_burst("AW", txn.id, txn.addr, txn.len, int'(vif.awsize), int'(vif.awburst));
       aw_queue.push_back(txn);
       write_bursts++;
@@ -346,6 +350,7 @@ class bdn_tb_dram;
       txn.addr = longint'(vif.araddr);
       txn.len = int'(vif.arlen);
       txn.beats_done = 0;
+      txn.issued = now;
       txn.ready = now + longint'(latency());
       txn.resp = read_error_pct > 0 && rng.percent(read_error_pct) ? 2'b10 : 2'b00;
       check_burst("AR", txn.id, txn.addr, txn.len, int'(vif.arsize), int'(vif.arburst));

@@ -152,6 +152,7 @@ class bdn_tb_env;
     chroma_rows = desc.height_rows / 2;
     case (desc.read_pattern)
       "none":  ;
+      "plan":  job.reads = desc.read_plan;
       "raster": begin
         raster_order(desc.height_rows, planes, rows);
         foreach (planes[i]) split_row(job.reads, planes[i], rows[i], width, limit);
@@ -345,7 +346,7 @@ class bdn_tb_env;
     return 1'b0;
   endfunction
 
-  task automatic service_irq();
+  virtual task automatic service_irq();
     bit [31:0] status;
     bit [31:0] entry;
     if (!vif.irq) return;
@@ -521,7 +522,7 @@ class bdn_tb_env;
     $display("[tb] reference tiles with %0d DRAM record reads: %0d", count, histogram[count]);
   endfunction
 
-  task automatic final_checks();
+  virtual task automatic final_checks();
     bit [31:0] value;
     apb.read(12'h014, value);
     if (value != cfg.jobs.size() - job_offset)
@@ -605,7 +606,7 @@ class bdn_tb_env;
     collector.jobs.delete(desc.index);
   endtask
 
-  task automatic run();
+  virtual task automatic run();
     bit [31:0] value;
     foreach (cfg.preloads[i]) if (!dram.preload(cfg.preloads[i])) error("preload failed");
     dram.rules = cfg.dram_rules;

@@ -11,5 +11,6 @@ package bdn_tb_pkg;
   `include "bdn_tb_apb.svh"
   `include "bdn_tb_case.svh"
   `include "bdn_tb_env.svh"
+  `include "bdn_tb_directed.svh"
 
 endpackage

@@ -139,7 +139,13 @@ module bdn_tb_top;
       $display("FAIL %s seed %0d: case %s unreadable", test, seed, case_dir);
       $fatal(1, "case");
     end
-    env = new(apb_if, codec_if, dram_if, reset_if, test, seed, cfg);
+    if (cfg.scenario != "") begin
+      bdn_tb_directed directed;
+      directed = new(apb_if, codec_if, dram_if, reset_if, test, seed, cfg);
+      env = directed;
+    end else begin
+      env = new(apb_if, codec_if, dram_if, reset_if, test, seed, cfg);
+    end
 
     repeat (20) @(posedge clk);
     @(negedge clk);
