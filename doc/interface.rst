@@ -190,8 +190,37 @@ Faulted tiles
 
 A read of a tile that failed any check returns the job's concealment values
 with OKAY, or with SLVERR on every beat of that tile when ``conceal_slverr``
-is set. Luma samples read back as ``conceal_y``. Chroma samples read back as
-``conceal_cb`` in even columns and ``conceal_cr`` in odd columns.
+is set. The beats carry the concealment values in both cases. Luma samples
+read back as ``conceal_y``. Chroma samples read back as ``conceal_cb`` in
+even columns and ``conceal_cr`` in odd columns. The other tiles of the same
+burst are not affected.
+
+The reference-side causes are found as follows:
+
+=====  ====================  ===================================================
+Cause  Name                  Found when
+=====  ====================  ===================================================
+1      CRC                   The CRC over the sectors that the prefix implies
+                             fails
+2      Length                See below
+3      Header                The header fails its parity, has a reserved bit
+                             set, has mode invalid, or has a mode and sector
+                             count that disagree, or a verify read passes
+4      Header frame tag      The header's frame tag differs from
+                             ``reference_tag``
+5      ECC                   A ring word has an uncorrectable error
+6      Read timeout          A record read (fill or miss) ends in a timeout
+7      Read error response   A record read ends with SLVERR or DECERR
+8      Header row read       A header row read ends in an error response or a
+                             timeout, which faults every tile of the row in the
+                             frame, or a miss header read does, which faults
+                             every tile of its header line in the frame
+=====  ====================  ===================================================
+
+A failed header read is not remembered once a later header row read of the
+same row passes (when the window reaches it), so a read of another tile of a
+failed miss header line can return its data after that tile's fault has been
+logged.
 
 A record whose prefix disagrees with its header (the first record check of
 the tile format document) could be a corrupt record or a header with two
@@ -254,14 +283,19 @@ outstanding. Read data may return in any order across IDs and interleaved.
 Every read ends with its last beat or after the job's read timeout. A read
 that timed out keeps its tracker busy until its late data has arrived or one
 more timeout period has passed, and data whose generation is stale is taken
-and dropped. Write responses may also return in any order across IDs. A
+and dropped. A response whose ID names a tracker that has no read issued (for
+example a second copy of a response that arrives after the tracker was given
+a new tile and before its new read was accepted) is dropped the same way.
+Each dropped response adds one to ``STALE_COUNT``, whatever its number of
+beats. Write responses may also return in any order across IDs. A
 write that gets SLVERR, DECERR or no response within the write timeout is
 written once more.
 
 Registers
 ---------
 
-Registers are 32 bits wide on the APB port. Accesses take two cycles with no
+Registers are 32 bits wide on the APB port. Every register reads zero after
+reset except ``ID``. Accesses take two cycles with no
 wait states, except that PREADY stays low until the block's internal reset has
 been released, three cycles after ``rst_n`` rises. An access started in that
 time completes once PREADY rises. An access to an unmapped offset, a write to a read-only register
@@ -393,5 +427,17 @@ frame N+1.
 At job start the ring, the tile index and the header cache are emptied, the
 windows start at row 0 and the bitmap is cleared. Clearing the bitmap takes
 768 cycles, and every codec access is held meanwhile.
+
+Writing ``CTRL.abort`` ends the active job and drops a job armed in the
+shadow, so ``STATUS.armed`` clears. While ``STATUS.aborting`` is set, new
+codec bursts are refused as described under Aperture. A read taken before the
+abort returns every tile either with its data and OKAY or with the
+concealment values and SLVERR on every beat. A write taken before the abort
+is still compressed and answered. DRAM reads and writes that have been issued
+are left to end (with their last beat or response, or a timeout), and no new
+ones are issued. Once every DRAM access has ended, ``IRQ_STATUS.abort_done``
+is set and ``STATUS`` reads idle. Faults found during the drain are logged as
+usual. An aborted job is not counted in ``JOB_COUNT``. The next job is
+written and armed as after reset.
 
 The interrupt is ``|(IRQ_STATUS & IRQ_MASK)``.

@@ -59,6 +59,39 @@ Test                    What it checks
                         response of a frame with no job armed
 ``reset_traffic``       Reset with reads, writes and fills outstanding, then an
                         AR, an AW and an APB access in the first cycle after it
+``fault_causes_nv12``   Every reference-side cause at 8 bits on luma and chroma
+                        (CRC, length, header parity, reserved bits, mode and
+                        sector count, mode invalid, frame tag, fill read error
+                        and timeout, header row read error and timeout), with
+                        concealment and then with SLVERR
+``fault_causes_p010``   The same at 10 bits
+``fault_misses``        Misses below the windows whose record read fails or
+                        times out, and a failed miss header read, at 8 bits with
+                        concealment and at 10 bits with SLVERR
+``write_faults_p010``   Record writes at 10 bits that time out and recover, fail
+                        twice or time out twice, and a failed header line write,
+                        then the frame read back with SLVERR
+``verify_read``         Headers with two flipped bits that keep their parity
+                        (header cause) and prefixes with flipped length bits
+                        (length cause), at both depths
+``verify_window``       A verify read that ends after its tile's row has left a
+                        32-row chroma window
+``fault_backlog``       Three failed header rows and repeated misses of a
+                        failing tile with the fault log read only at the end,
+                        so that records and overflows count each tile once
+``abort_reads``         Abort with 32 DRAM reads outstanding and a write retry
+                        pending, then a job that runs to the end
+``abort_switch``        Abort while a job drains with the next one armed
+``abort_timeouts``      Abort with fills, misses and header row reads whose
+                        responses come just before and just after the timeout
+``stale_response``      A read response sent twice, the copy arriving after the
+                        tracker was given a new tile and before its read was
+                        accepted
+``registers``           Reset values, refused accesses, byte strobes, and the
+                        shadow against the active copy
+``counters``            Interrupt handling as firmware does it, then
+                        ``FAULT_COUNT`` and the counter registers against the
+                        logged records and the DRAM traffic
 ``perf_p010``           A 1920x1088 P010 frame with DRAM latency 100 to 250
 ======================  =========================================================
 

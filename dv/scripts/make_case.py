@@ -345,7 +345,7 @@ def directed_lines(job, index, folder, traffic, seed, previous):
                 columns = range(col - col % 8, min(col - col % 8 + 8, width // 32))
             for column in columns:
                 faults.append([plane, row, column, column, rule["expect"], rule.get("recovered", -1)])
-                if rule["kind"] in ("R", "RH") or column == col:
+                if rule["kind"] in ("R", "RH") or (rule["kind"] == "RM" and column == col):
                     concealed.append([plane, row, column])
     failed = [tile for tile, nths in attempts.items() if {1, 2} <= nths]
 
@@ -456,7 +456,8 @@ def main(argv=None):
     if case.get("idle_probe"):
         lines.append("idle_probe 1")
     if "scenario" in case:
-        lines.append(" ".join(["scenario", case["scenario"]] + [str(int(a)) for a in case.get("scenario_args", [])]))
+        lines.append(f"scenario {case['scenario']}")
+        lines += [f"scenario_arg {int(value)}" for value in case.get("scenario_args", [])]
     if "reset" in case:
         lines.append("reset {} {}".format(*case["reset"]))
     if len(jobs) > SETS - 2:

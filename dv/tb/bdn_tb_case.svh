@@ -175,12 +175,10 @@ class bdn_tb_case;
         "idle_probe": void'($sscanf(line, "%s %d", key, idle_probe));
         "reset": void'($sscanf(line, "%s %d %d", key, reset_job, reset_after));
         "expect_stale": void'($sscanf(line, "%s %d", key, expect_stale));
-        "scenario": begin
-          int values[8];
-          int count;
-          count = $sscanf(line, "%s %s %d %d %d %d %d %d %d %d", key, scenario, values[0], values[1],
-                          values[2], values[3], values[4], values[5], values[6], values[7]);
-          for (int i = 0; i < count - 2; i++) scenario_args.push_back(values[i]);
+        "scenario": void'($sscanf(line, "%s %s", key, scenario));
+        "scenario_arg": begin
+          void'($sscanf(line, "%s %d", key, a));
+          scenario_args.push_back(a);
         end
         "dram_rule": begin
           bdn_tb_dram_rule_t rule;

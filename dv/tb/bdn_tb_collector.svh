@@ -242,7 +242,7 @@ class bdn_tb_collector;
     int tile;
     bit concealed;
     tile = txn.received / per_tile;
-    if (txn.received % per_tile == 0) txn.tile_concealed.push_back(resp != 2'b00);
+    while (txn.tile_concealed.size() <= tile) txn.tile_concealed.push_back(resp != 2'b00);
     concealed = txn.tile_concealed[tile];
     if (resp != (concealed ? 2'b10 : 2'b00))
       error($sformatf(

@@ -2,15 +2,19 @@
 
 // DRAM model that can send a read response a second time, and that checks
 // the accesses still open when an abort ends. An echo rule (kind E) names a
-// read by address and access count. Its response goes out again after the
-// rule's latency, or with latency 0 once the next read of the same ID is
-// presented and before it is accepted, which is when a reused tracker has
-// not yet issued its read.
+// read by address and access count. With latency 0 its response goes out
+// again once the next read of the same ID is presented and before it is
+// accepted, which is when a reused tracker has not yet issued its read. With
+// a latency it goes out that much later, at a time when no read of that ID
+// is outstanding, and reads are held while it is sent.
 class bdn_tb_dram_echo extends bdn_tb_dram;
   bdn_tb_dram_txn echo;
   bit             echo_wait_ar;
   bit             echo_in_flight;
   bit             echo_holds_ar;
+  longint         echo_due;
+  bdn_tb_dram_txn echo_queue        [$];
+  int             echo_latency      [$];
   bit             ar_allow;
   int             echoes_sent;
   bit             quiet;
@@ -29,6 +33,7 @@ class bdn_tb_dram_echo extends bdn_tb_dram;
     echo_wait_ar = 1'b0;
     echo_in_flight = 1'b0;
     echo_holds_ar = 1'b0;
+    echo_due = -1;
     ar_allow = 1'b0;
     echoes_sent = 0;
     quiet = 1'b0;
@@ -44,31 +49,33 @@ class bdn_tb_dram_echo extends bdn_tb_dram;
     return 1'b0;
   endfunction
 
+  // One echo at a time, the others wait their turn
   function void arm_echo(bdn_tb_dram_txn done);
     foreach (rules[i]) begin
+      bdn_tb_dram_txn copy;
       if (rules[i].kind != "E" || rules[i].addr != done.addr) continue;
       if (rules[i].nth != 0 && rules[i].nth != read_bursts_at[done.addr]) continue;
-      echo = new();
-      echo.id = done.id;
-      echo.addr = done.addr;
-      echo.len = done.len;
-      echo.beats_done = 0;
-      echo.resp = done.resp;
-      echo.issued = now;
-      if (rules[i].latency > 0) begin
-        echo.ready = now + longint'(rules[i].latency);
-        r_pending.push_back(echo);
-        outstanding_reads++;
-        echo_in_flight = 1'b1;
-        echoes_sent++;
-        $display("[tb] dram: response of id %0d at %010h sent again at cycle %0d", echo.id,
-                 echo.addr, echo.ready);
-      end else begin
-        echo_wait_ar = 1'b1;
-      end
+      copy = new();
+      copy.id = done.id;
+      copy.addr = done.addr;
+      copy.len = done.len;
+      copy.beats_done = 0;
+      copy.resp = done.resp;
+      copy.issued = now;
+      echo_queue.push_back(copy);
+      echo_latency.push_back(rules[i].latency);
       rules.delete(i);
-      return;
+      break;
     end
+    start_echo();
+  endfunction
+
+  function void start_echo();
+    if (echo_in_flight || echo_wait_ar || echo_due >= 0 || echo_queue.size() == 0) return;
+    echo = echo_queue.pop_front();
+    if (echo_latency[0] > 0) echo_due = now + longint'(echo_latency[0]);
+    else echo_wait_ar = 1'b1;
+    void'(echo_latency.pop_front());
   endfunction
 
   virtual function void tick(longint cycle);
@@ -107,7 +114,6 @@ class bdn_tb_dram_echo extends bdn_tb_dram;
       if (int'(vif.arid) == echo.id) begin
         echo.ready = now;
         r_pending.push_front(echo);
-        outstanding_reads++;
         echo_wait_ar = 1'b0;
         echo_in_flight = 1'b1;
         echo_holds_ar = 1'b1;
@@ -122,9 +128,29 @@ class bdn_tb_dram_echo extends bdn_tb_dram;
 
     super.tick(cycle);
 
+    // The echo is not a read of the block's, so it leaves the count alone
+    if (r_done && done == echo) begin
+      outstanding_reads++;
+      start_echo();
+    end
     if (r_done && done != null && done != echo) arm_echo(done);
+    if (echo_due >= 0 && now >= echo_due && !id_busy(echo.id)) begin
+      echo.ready = now;
+      r_pending.push_front(echo);
+      echo_due = -1;
+      echo_in_flight = 1'b1;
+      echo_holds_ar = 1'b1;
+      echoes_sent++;
+      $display("[tb] dram: response of id %0d at %010h sent again at cycle %0d, no read of that id outstanding",
+               echo.id, echo.addr, now);
+    end
     if (echo_wait_ar && !ar_allow) vif.arready <= 1'b0;
     if (echo_holds_ar) vif.arready <= 1'b0;
+  endfunction
+
+  function bit id_busy(int id);
+    foreach (r_pending[i]) if (r_pending[i].id == id) return 1'b1;
+    return 1'b0;
   endfunction
 
   // Every access must have ended by the time an abort is done: a read with
@@ -254,19 +280,29 @@ class bdn_tb_directed extends bdn_tb_env;
 
   // Abort
 
+  // Every read that a rule names has been issued
+  function bit rules_issued();
+    foreach (cfg.dram_rules[i]) begin
+      if (cfg.dram_rules[i].kind != "R") continue;
+      if (!dram.read_bursts_at.exists(cfg.dram_rules[i].addr)) return 1'b0;
+      if (dram.read_bursts_at[cfg.dram_rules[i].addr] < cfg.dram_rules[i].nth) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   task automatic wait_trigger(int reads, bit retry, longint retry_addr);
     longint start;
     start = cycle;
     forever begin
       if (vif.irq) service_irq();
-      if (dram.outstanding_reads >= reads && (!retry || (dram.write_bursts_at.exists(
+      if (reads < 0 ? rules_issued() : dram.outstanding_reads >= reads && (!retry || (dram.write_bursts_at.exists(
               retry_addr
           ) && dram.write_bursts_at[retry_addr] >= 2)))
         break;
       @(posedge vif.clk);
     end
-    $display("[tb] abort trigger at cycle %0d after %0d cycles: %0d DRAM reads outstanding, %0d writes awaiting a response",
-             cycle, cycle - start, dram.outstanding_reads, dram.b_pending.size());
+    $display("[tb] abort trigger at cycle %0d after %0d cycles: %0d DRAM reads outstanding (%0d asked), %0d writes awaiting a response",
+             cycle, cycle - start, dram.outstanding_reads, reads, dram.b_pending.size());
   endtask
 
   task automatic abort_job(bdn_tb_job_desc desc);
@@ -274,10 +310,12 @@ class bdn_tb_directed extends bdn_tb_env;
     int        per_tile;
     longint    abort_cycle;
 
-    // No burst is left half presented, so every burst is either queued
-    // before the abort or refused after it
+    // No read is left half presented, so every read is either queued before
+    // the abort or refused after it. A write still presented may go either
+    // way.
     codec.paused = 1'b1;
-    while (codec.aw_busy || codec.ar_busy) @(posedge vif.clk);
+    while (codec.ar_busy) @(posedge vif.clk);
+    if (codec.aw_busy) codec.aw_txn.resp_any = 1'b1;
     foreach (codec.jobs[i]) begin
       if (codec.jobs[i].index != desc.index) continue;
       codec.jobs[i].writes.delete();
@@ -314,6 +352,7 @@ class bdn_tb_directed extends bdn_tb_env;
     if (value[4:0] != 5'h0) error($sformatf("STATUS %08h after abort_done, idle expected", value));
 
     // New bursts are refused
+    while (codec.aw_busy || codec.w_queue.size() > 0) @(posedge vif.clk);
     codec.probe(desc.depth10, desc.frame_parity);
     illegal_reads++;
     refused_writes++;
@@ -423,7 +462,7 @@ class bdn_tb_directed extends bdn_tb_env;
 
     // Reset values
     expect_read(12'h000, 32'hBDF0_0001, "reset");
-    for (int offset = 'h008; offset <= 'h02C; offset += 4)
+    for (int offset = 'h008; offset <= 'h028; offset += 4)
       if (offset != 'h018) expect_read(12'(offset), 0, "reset");
     expect_read(12'h018, 0, "empty fault log");
     for (int offset = 'h040; offset <= 'h07C; offset += 4)
@@ -431,13 +470,14 @@ class bdn_tb_directed extends bdn_tb_env;
     for (int offset = 'h0C0; offset <= 'h0FC; offset += 4)
       if (offset != 'h0DC) expect_read(12'(offset), 0, "reset");
     if (cfg.scenario_args.size() > 0 && cfg.scenario_args[0] != 0) begin
+      expect_read(12'h02C, 0, "reset");
       for (int offset = 'h104; offset <= 'h130; offset += 4) expect_read(12'(offset), 0, "reset");
       for (int offset = 'h140; offset <= 'h15C; offset += 4) expect_read(12'(offset), 0, "reset");
     end
 
     // Read-only and write-only registers, unmapped offsets
-    read_only = '{12'h000, 12'h008, 12'h014, 12'h018, 12'h01C, 12'h020, 12'h024, 12'h028, 12'h02C,
-                  12'h0C0, 12'h0C4, 12'h0D0, 12'h0FC};
+    read_only = '{12'h000, 12'h008, 12'h014, 12'h018, 12'h01C, 12'h020, 12'h024, 12'h028, 12'h0C0,
+                  12'h0C4, 12'h0D0, 12'h0FC};
     foreach (read_only[i]) refused(1'b1, read_only[i]);
     refused(1'b0, 12'h004);
     unmapped = '{12'h030, 12'h03C, 12'h05C, 12'h080, 12'h0BC, 12'h100, 12'h134, 12'h13C, 12'h160,
@@ -474,12 +514,65 @@ class bdn_tb_directed extends bdn_tb_env;
     expect_read(12'h0C8, 0, "active copy with no job");
   endtask
 
+  // Illegal reads
+
+  task automatic illegal_read(bit [31:0] addr, int len, int size, int burst, string what);
+    bdn_tb_txn txn;
+    txn = new();
+    txn.id = 7;
+    txn.job = -1;
+    txn.tiles = 1;
+    txn.beats = len + 1;
+    txn.expect_resp = 2'b10;
+    repeat (len + 1) txn.expected.push_back('0);
+    codec.ar_txn = txn;
+    codec.vif.arid <= 6'd7;
+    codec.vif.araddr <= addr;
+    codec.vif.arlen <= 8'(len);
+    codec.vif.arsize <= 3'(size);
+    codec.vif.arburst <= 2'(burst);
+    codec.ar_busy = 1'b1;
+    illegal_reads++;
+    while (codec.ar_busy || collector.reads.size() > 0) @(posedge vif.clk);
+    $display("[tb] illegal read (%s) answered", what);
+  endtask
+
+  // One read per broken burst rule while the job is active, each answered
+  // with zeros and SLVERR and counted in ILLEGAL_READS
+  task automatic illegal_reads_in_job(bdn_tb_job_desc desc);
+    bit [31:0] tile;
+    int        beats;
+    int        last_col;
+    codec.paused = 1'b1;
+    while (codec.ar_busy || collector.reads.size() > 0) @(posedge vif.clk);
+    beats = desc.depth10 ? 16 : 8;
+    last_col = desc.width_tiles - 1;
+    tile = codec.aperture(1'b1, desc.depth10, desc.frame_parity, 0, 1, 0);
+    illegal_read(tile, beats - 1, 4, 0, "FIXED burst");
+    illegal_read(tile, beats - 1, 3, 1, "8-byte beats");
+    illegal_read(tile, beats - 2, 4, 1, "part of a tile");
+    illegal_read(tile + 16, beats - 1, 4, 1, "not on a tile boundary");
+    illegal_read(codec.aperture(1'b1, desc.depth10, desc.frame_parity, 0, 1, last_col),
+                 2 * beats - 1, 4, 1, "past the frame width");
+    illegal_read(codec.aperture(1'b1, desc.depth10, desc.frame_parity, 0, desc.height_rows, 0),
+                 beats - 1, 4, 1, "below the luma plane");
+    illegal_read(codec.aperture(1'b1, desc.depth10, desc.frame_parity, 1, desc.height_rows / 2, 0),
+                 beats - 1, 4, 1, "below the chroma plane");
+    illegal_read(codec.aperture(1'b0, desc.depth10, desc.frame_parity, 0, 1, 0), beats - 1, 4, 1,
+                 "target surface");
+    illegal_read(codec.aperture(1'b1, desc.depth10, !desc.frame_parity, 0, 1, 0), beats - 1, 4, 1,
+                 "other frame parity");
+    if (!desc.depth10) illegal_read(tile | 32'h2000, beats - 1, 4, 1, "address bit 13 set");
+    codec.paused = 1'b0;
+  endtask
+
   // Shadow against active copy: the next job is armed while the first one
   // runs, and the active copy must keep the first job's values
   task automatic run_shadow();
     bit [31:0] value;
     setup();
     start_job(cfg.jobs[0], 1'b1);
+    illegal_reads_in_job(cfg.jobs[0]);
     for (int k = 1; k < cfg.jobs.size(); k++) begin
       start_job(cfg.jobs[k], 1'b0);
       apb.read(12'h008, value);
@@ -547,6 +640,7 @@ class bdn_tb_directed extends bdn_tb_env;
                            entry[15], entry[14:6], entry[5:0], entry[23:16], entry[27:24]));
     end
     apb.read(12'h01C, overflow);
+    expected_overflow = int'(overflow);
     $display("[tb] held log: %0d records read, %0d lost to overflow, %0d faults expected", matched,
              overflow, listed);
     if (matched + int'(overflow) != listed)

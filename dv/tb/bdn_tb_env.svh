@@ -18,6 +18,7 @@ class bdn_tb_env;
   int                     allowed_cause;
   int                     allowed_faults;
   int                     illegal_reads;
+  int                     expected_overflow;
   bdn_tb_fault_t          expected_faults[$];
 
   function new(virtual bdn_tb_apb_if apb_vif, virtual bdn_tb_axi_if #(32, 6, 128) codec_vif,
@@ -29,6 +30,7 @@ class bdn_tb_env;
     allowed_cause = -1;
     allowed_faults = 0;
     illegal_reads = 0;
+    expected_overflow = 0;
     this.test = test;
     this.cfg = cfg;
     rng = new(seed * 3 + 1);
@@ -534,7 +536,7 @@ class bdn_tb_env;
     apb.read(12'h018, value);
     if (value[31]) error($sformatf("FAULT_LOG not empty: %08h", value));
     apb.read(12'h01C, value);
-    if (value != 0) error($sformatf("FAULT_OVERFLOW %0d", value));
+    if (value != expected_overflow) error($sformatf("FAULT_OVERFLOW %0d", value));
     apb.read(12'h020, value);
     if (value != 0) error($sformatf("ECC_CORRECTED %0d with no injected error", value));
     apb.read(12'h024, value);

@@ -74,6 +74,19 @@ on the right beat, known valids, and every valid low in reset.
 | `late_write_response` | Record write responses held past the write timeout, one while its retry is outstanding and one until its record entry is reused, then a record write that gets SLVERR twice, then the frame read back | Headers after their data, the failed tile's header invalid, `write_timeout` and `write_error` faults with the right tiles and recovered flags, the failed tile read back concealed with a `header` fault |
 | `rejected_burst` | Four-tile write burst whose last tile misses a strobe, then the frame read back, then a three-tile burst rejected the same way at 10 bits | All four headers invalid, one `partial_write` fault, the four tiles read back concealed with `header` faults |
 | `job_switch_late` | Prefetch fills at the edge of the read timeout and past it (one past two timeout periods), with the job switch before the late data arrives, and the next job's reference at the same tiles and tag | Timed-out tiles concealed with `read_timeout` faults, every read of the next job correct, `STALE_COUNT` 3 |
+| `fault_causes_nv12` | Two 8-bit jobs with a preloaded reference carrying one corrupt tile per cause on each plane (CRC, length, header parity, reserved bits, mode and sector count, mode invalid, frame tag), fills that get an error response or time out, and header rows that do, first with concealment and then with `conceal_slverr` | Each fault once with its tile and cause, concealment or SLVERR on every beat of exactly the faulted tiles, `STALE_COUNT` for the late responses |
+| `fault_causes_p010` | The same at 10 bits | As above |
+| `fault_misses` | Single-tile reads far below small windows whose record read fails or times out, and one whose miss header read fails, then the rest of the frame, at 8 bits and at 10 bits with SLVERR | Read error and timeout faults of the missed tiles, header read faults for the whole header line |
+| `write_faults_p010` | 10-bit record writes that time out once, fail twice and time out twice, a header line write that fails once, then the frame read back with SLVERR | Recovered flags, invalid headers of the lost tiles, the `header_write` fault, SLVERR reads of the lost tiles |
+| `verify_read` | Headers with two flipped bits in the mode or sector fields that keep the parity, and records with flipped prefix length bits, at both depths and in both concealment modes | Header cause when the verify read passes, length cause when it fails or the prefix fits no mode |
+| `verify_window` | Verify read of chroma tile 0/0 in a 32-row window held for 1,900 cycles while the codec moves the window to row 32 | Header cause, and row 32 in the same row slot reads back its own data |
+| `fault_backlog` | Three header rows of a 16-tile frame fail, and a tile below the window is missed three times with an error each time, with the fault log read only after the job | Records plus `FAULT_OVERFLOW` count each faulted tile once, `FAULT_COUNT` per cause |
+| `abort_reads` | Abort once 32 DRAM reads are outstanding and a record write retry is pending, then a normal job | See the abort checks below |
+| `abort_switch` | Abort while a job drains with the next job armed, then a 10-bit job | Armed job dropped, see the abort checks below |
+| `abort_timeouts` | Abort with fills, misses and header row reads whose responses come just before and just after the read timeout | `STALE_COUNT` for the late ones, see the abort checks below |
+| `stale_response` | The DRAM model sends a read response a second time once the same ID is presented again and before it is accepted, three times per job at both depths | `STALE_COUNT`, no fault and no wrong data anywhere |
+| `registers` | Reset values, PSLVERR for read-only, write-only and unmapped offsets, byte strobes, then three jobs each armed while the one before runs | Nothing changed by a refused write, shadow and active copy apart while armed |
+| `counters` | Two jobs with faults of four causes and a rejected burst, with interrupt handling as firmware does it | `FAULT_COUNT` per cause against the records, the refused-write and bandwidth counters against the DRAM model's figures, the tile counters against the tile requests |
 | `perf_p010` | 1920x1088 P010 frame written at full rate, then read back at full rate | At least 3.8 samples per clock compressing and 7.2 decompressing |
 
 Every test also checks the ID register, the active copy of each descriptor,
@@ -107,6 +120,25 @@ model:
 | `faults` | Expected fault records as plane, row, first and last column, cause and recovered flag (-1 for either). Rejected bursts add their `partial_write` record themselves |
 | `conceal_tiles` | Reference tiles that read back as the concealment values |
 | `check_write_counts` | Compare the number of record writes per slot with the plan |
+| `corrupt` | Changes to the preloaded reference, each `[kind, plane, row, col]`: `crc`, `length` (two prefix length bits, or a prefix that fits no mode with `"illegal"`), `header_swap` with `"mode"` or `"sectors"` (two flipped bits that keep the parity), `header_parity`, `header_reserved`, `header_tag`, `header_invalid` and `header_mismatch`. The model picks the bits, moves to the next column when a tile's record does not allow the change, and adds the expected fault and the concealed read |
+| `read_plan` | Explicit read bursts `[plane, row, col, tiles, wait_before, wait_idle]`, with `["raster", skipped tiles]` for whole rows in raster order; used with `read_pattern` `plan` |
+
+A DRAM rule can also name a header row read (`RH`), the header line of a
+miss header read or a header line write (`RM`, `WH`) or a read to send twice
+(`E`, see `stale_response`), and `nth` 0 matches every access. A rule with
+`expect` adds the fault it causes (every tile of the row for `RH`, of the
+header line for `RM`) and conceals the read tiles. With `conceal_slverr` the
+concealed tiles are expected with SLVERR on every beat.
+
+A case with `scenario` runs a directed sequence from `bdn_tb_directed.svh`
+instead of the plain job loop (`abort`, `abort_switch`, `registers`,
+`counters`, `backlog`, `stale`), with `scenario_args` as its numbers. The
+abort checks are: the reads outstanding at the abort return each tile whole
+with OKAY or as concealment with SLVERR, a read and a write presented after
+the abort get SLVERR, `abort_done` is raised and `STATUS` is idle, no DRAM
+access issued before the abort is still inside its timeout when `abort_done`
+is raised, no access is issued after it, every response the DRAM model holds
+is taken, and the next job runs and matches the model.
 
 `expect_stale` at the top of a case gives the expected `STALE_COUNT`. A
 missing strobe is placed in the last beat of its tile. A rejected tile's
