@@ -70,7 +70,8 @@ First review
      - A record that disagrees with its header is to be read once more with
        the sector count its prefix implies, and the CRC over that read decides
        the cause. Not built yet (known issue).
-     - None yet. The model's ``logged_cause`` gives the expected cause.
+     - ``verify_read`` and ``verify_window``, expected causes from the model's
+       ``logged_cause`` (both fail until the verify read is built)
    * - R7
      - A read that starts late in a tile cannot return its first beat within
        24 cycles.
@@ -109,7 +110,7 @@ First review
        more timeout period passes, and the position-seeded CRC and the header's
        frame tag catch any response that still reaches the wrong read.
      - ``read_protocol.m``, fetch bench ``lost_s7`` and ``ring_lost_s16``,
-       ``job_switch_late``
+       ``job_switch_late``, ``stale_response`` (fails, see the known issues)
 
 Second review
 -------------
