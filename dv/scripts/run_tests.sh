@@ -7,60 +7,99 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
 export BUILD=${BUILD:-build}
 known=$root/dv/tests/known_failures.txt
-failed=0
-built_ok=1
-summary=()
+results=$BUILD/results
+jobs=${TEST_JOBS:-$(nproc)}
+order=()
 
 is_known() {
-  grep -v '^#' "$known" 2>/dev/null | cut -f1 | grep -qx "$1"
+  grep -v '^#' "$known" 2>/dev/null | cut -f1 | cut -d' ' -f1 | grep -qx "$1"
 }
 
+# One test into its log, its verdict into the results folder
 run_one() {
   local name=$1
   shift
   local log=$BUILD/logs/$name.log
-  mkdir -p "$BUILD/logs"
   local start=$SECONDS
   "$@" > "$log" 2>&1
-  local status=$?
-  local took=$((SECONDS - start))
-  local verdict=PASS
-  if [[ $status -ne 0 ]]; then
-    if is_known "$name"; then
-      verdict="FAIL (known issue, see README)"
-    else
-      verdict=FAIL
-      failed=1
-      [[ $status -eq 3 ]] && built_ok=0
-      tail -n 30 "$log"
-    fi
-  elif is_known "$name"; then
-    verdict="PASS (listed as a known failure)"
-  fi
-  grep -E '^(RESULT|MEASURE|pass|PASS|FAIL)|samples/clock|first-beat|samples per clock' "$log" | sed "s/^/  $name: /"
-  summary+=("$(printf '%-28s %-34s %4ds' "$name" "$verdict" "$took")")
+  echo "$? $((SECONDS - start))" > "$results/$name"
 }
+
+# Tests start in the background, at most $jobs at a time
+start_one() {
+  order+=("$1")
+  while [[ $(jobs -rp | wc -l) -ge $jobs ]]; do
+    wait -n
+  done
+  run_one "$@" &
+}
+
+finish() {
+  local failed=0 built_ok=1 summary=() name status took verdict
+  wait
+  for name in "${order[@]}"; do
+    read -r status took < "$results/$name" || { status=1; took=0; }
+    verdict=PASS
+    if [[ $status -ne 0 ]]; then
+      if is_known "$name"; then
+        verdict="FAIL (known issue, see README)"
+      else
+        verdict=FAIL
+        failed=1
+        [[ $status -eq 3 ]] && built_ok=0
+        echo "---- $name"
+        tail -n 30 "$BUILD/logs/$name.log"
+      fi
+    elif is_known "$name"; then
+      verdict="PASS (listed as a known failure)"
+    fi
+    grep -E '^(RESULT|MEASURE|pass|PASS|FAIL)|samples/clock|first-beat|samples per clock' \
+      "$BUILD/logs/$name.log" | sed "s/^/  $name: /"
+    summary+=("$(printf '%-28s %-34s %4ds' "$name" "$verdict" "$took")")
+  done
+  printf '%s\n' "${summary[@]}"
+  if [[ $failed -ne 0 ]]; then
+    [[ $built_ok -eq 0 ]] && exit 3
+    exit 1
+  fi
+  exit 0
+}
+
+# Top-level tests of a list, after one shared build
+run_list() {
+  local list=$1 test seed
+  run_one tb_build bash dv/tb/run.sh --build
+  order+=(tb_build)
+  read -r status _ < "$results/tb_build"
+  if [[ $status -ne 0 ]]; then
+    finish
+  fi
+  while read -r test seed; do
+    [[ -z $test || $test == \#* ]] && continue
+    start_one "$test" bash dv/tb/run.sh "$test" "$seed"
+  done < "$list"
+}
+
+mkdir -p "$BUILD/logs"
+rm -rf "$results"
+mkdir -p "$results"
 
 mode=${1:-ci}
 case $mode in
   ci)
-    run_one model python3 dv/model/test_model.py
-    run_one unit_compressor bash dv/unit/compressor/run.sh
-    run_one unit_decompressor bash dv/unit/decompressor/run.sh
-    run_one unit_ring bash dv/unit/ring/run.sh
-    run_one unit_aperture bash dv/unit/aperture/run.sh
-    run_one unit_fetch bash dv/unit/fetch/run.sh
-    run_one unit_write_engine bash dv/unit/write_engine/run.sh
-    while read -r test seed; do
-      [[ -z $test || $test == \#* ]] && continue
-      run_one "$test" bash dv/tb/run.sh "$test" "$seed"
-    done < dv/tests/ci_tests.txt
+    start_one model python3 dv/model/test_model.py
+    start_one unit_compressor bash dv/unit/compressor/run.sh
+    start_one unit_decompressor bash dv/unit/decompressor/run.sh
+    start_one unit_ring bash dv/unit/ring/run.sh
+    start_one unit_aperture bash dv/unit/aperture/run.sh
+    start_one unit_fetch bash dv/unit/fetch/run.sh
+    start_one unit_write_engine bash dv/unit/write_engine/run.sh
+    run_list dv/tests/ci_tests.txt
+    finish
     ;;
   perf)
-    while read -r test seed; do
-      [[ -z $test || $test == \#* ]] && continue
-      run_one "$test" bash dv/tb/run.sh "$test" "$seed"
-    done < dv/tests/perf_tests.txt
+    run_list dv/tests/perf_tests.txt
+    finish
     ;;
   coverage)
     bash dv/scripts/coverage.sh
@@ -79,10 +118,3 @@ case $mode in
     exit 1
     ;;
 esac
-
-printf '%s\n' "${summary[@]}"
-if [[ $failed -ne 0 ]]; then
-  [[ $built_ok -eq 0 ]] && exit 3
-  exit 1
-fi
-exit 0

@@ -2,7 +2,7 @@
 # Run one top-level test: dv/tb/run.sh <test> [seed]
 set -uo pipefail
 
-test=${1:?usage: run.sh <test> [seed]}
+test=${1:?usage: run.sh <test> [seed] | run.sh --build}
 seed=${2:-1}
 root=$(cd "$(dirname "$0")/../.." && pwd)
 build=$(cd "$root" && mkdir -p "${BUILD:-build}" && cd "${BUILD:-build}" && pwd)/tb
@@ -15,7 +15,7 @@ fail() {
 }
 
 case_json=$root/dv/tests/cases/$test.json
-[ -f "$case_json" ] || fail "no case description $case_json"
+[ "$test" = --build ] || [ -f "$case_json" ] || fail "no case description $case_json"
 command -v ffmpeg >/dev/null || fail "ffmpeg is not installed, the test frames cannot be made"
 command -v verilator >/dev/null || fail "verilator is not installed"
 
@@ -48,6 +48,12 @@ if [ $rebuild -eq 1 ]; then
     exit 3
   fi
   mv "$stamp.next" "$stamp"
+fi
+
+# A build on its own, so that the tests that follow can run side by side
+if [ "$test" = --build ]; then
+  echo "PASS build"
+  exit 0
 fi
 
 # Expected data from the model, then the run
