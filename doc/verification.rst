@@ -87,8 +87,10 @@ Test                    What it checks
 ``stale_response``      A read response sent twice, the copy arriving after the
                         tracker was given a new tile and before its read was
                         accepted
-``registers``           Reset values, refused accesses, byte strobes, and the
-                        shadow against the active copy
+``registers``           Reset values, refused accesses, byte strobes, reads that
+                        break each burst rule, the shadow against the active
+                        copy, and an AW and an AR in the first cycle after the
+                        last write response of a frame with a shadow armed
 ``counters``            Interrupt handling as firmware does it, then
                         ``FAULT_COUNT`` and the counter registers against the
                         logged records and the DRAM traffic

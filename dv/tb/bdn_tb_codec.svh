@@ -57,6 +57,7 @@ class bdn_tb_codec;
   bit                                 job_started;
   bit                                 probe_after_last;
   bit                                 paused;
+  bit                                 switch_at_once;
 
   function new(virtual bdn_tb_axi_if #(32, 6, 128) vif, longint seed, bdn_tb_collector collector);
     this.vif = vif;
@@ -70,6 +71,7 @@ class bdn_tb_codec;
     released = -1;
     probe_after_last = 1'b0;
     paused = 1'b0;
+    switch_at_once = 1'b0;
     reset();
   endfunction
 
@@ -257,6 +259,14 @@ class bdn_tb_codec;
         probe(job.depth10, !job.parity);
       end
       job = current();
+      // The next frame's first write and read go out in the first cycle
+      // after the last write response
+      if (switch_at_once && job != null) begin
+        aw_gap = 0;
+        ar_gap = 0;
+        $display("[tb] codec: job %0d starts at cycle %0d, right after the last write response",
+                 job.index, now);
+      end
     end
     if (job != null && !job_started) begin
       job_started = 1'b1;

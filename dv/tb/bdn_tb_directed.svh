@@ -571,6 +571,7 @@ class bdn_tb_directed extends bdn_tb_env;
   task automatic run_shadow();
     bit [31:0] value;
     setup();
+    codec.switch_at_once = 1'b1;
     start_job(cfg.jobs[0], 1'b1);
     illegal_reads_in_job(cfg.jobs[0]);
     for (int k = 1; k < cfg.jobs.size(); k++) begin
