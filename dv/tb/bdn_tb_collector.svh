@@ -102,6 +102,8 @@ class bdn_tb_collector;
   int              data_mismatches;
   // Response to the repeat of a rejected tile per job, OKAY or SLVERR
   int              repair_resp[int];
+  // Tiles of reads outstanding at an abort, returned with data or concealed
+  int              abort_tiles[2];
 
   function new();
     errors = 0;
@@ -242,7 +244,10 @@ class bdn_tb_collector;
     int tile;
     bit concealed;
     tile = txn.received / per_tile;
-    while (txn.tile_concealed.size() <= tile) txn.tile_concealed.push_back(resp != 2'b00);
+    while (txn.tile_concealed.size() <= tile) begin
+      txn.tile_concealed.push_back(resp != 2'b00);
+      abort_tiles[resp != 2'b00]++;
+    end
     concealed = txn.tile_concealed[tile];
     if (resp != (concealed ? 2'b10 : 2'b00))
       error($sformatf(

@@ -195,6 +195,8 @@ class bdn_tb_directed extends bdn_tb_env;
   int              tolerated_tags   [$];
   int              tolerated;
   bit              abort_pending;
+  int              abort_reads_needed;
+  longint          abort_retry_addr;
   bit              abort_done_seen;
   bit              log_held;
   bit              overflow_seen;
@@ -214,6 +216,8 @@ class bdn_tb_directed extends bdn_tb_env;
     foreach (cause_records[i]) cause_records[i] = 0;
     tolerated = 0;
     abort_pending = 1'b0;
+    abort_reads_needed = 0;
+    abort_retry_addr = -1;
     abort_done_seen = 1'b0;
     log_held = cfg.scenario == "backlog";
     overflow_seen = 1'b0;
@@ -280,6 +284,13 @@ class bdn_tb_directed extends bdn_tb_env;
 
   // Abort
 
+  // The retry of a write is issued and not yet answered
+  function bit retry_pending(longint addr);
+    if (!dram.write_bursts_at.exists(addr) || dram.write_bursts_at[addr] < 2) return 1'b0;
+    foreach (dram.b_pending[i]) if (dram.b_pending[i].addr == addr) return 1'b1;
+    return dram.b_busy && dram.b_current != null && dram.b_current.addr == addr;
+  endfunction
+
   // Every read that a rule names has been issued
   function bit rules_issued();
     foreach (cfg.dram_rules[i]) begin
@@ -334,8 +345,14 @@ class bdn_tb_directed extends bdn_tb_env;
     for (int i = expected_faults.size() - 1; i >= 0; i--)
       if (tolerated_tag(expected_faults[i].tag)) expected_faults.delete(i);
 
-    $display("[tb] abort at cycle %0d: %0d codec reads and %0d writes outstanding, %0d DRAM reads",
-             cycle, collector.reads.size(), collector.writes.size(), dram.outstanding_reads);
+    $display("[tb] abort at cycle %0d: %0d codec reads and %0d writes outstanding, %0d DRAM reads, %0d DRAM writes",
+             cycle, collector.reads.size(), collector.writes.size(), dram.outstanding_reads,
+             dram.b_pending.size() + dram.aw_queue.size());
+    if (abort_reads_needed > 0 && dram.outstanding_reads < abort_reads_needed)
+      error($sformatf("%0d DRAM reads outstanding at the abort, %0d planned", dram.outstanding_reads,
+                      abort_reads_needed));
+    if (abort_retry_addr >= 0 && !retry_pending(abort_retry_addr))
+      error($sformatf("no write retry of %010h pending at the abort", abort_retry_addr));
     abort_pending = 1'b1;
     abort_done_seen = 1'b0;
     abort_cycle = cycle;
@@ -346,6 +363,8 @@ class bdn_tb_directed extends bdn_tb_env;
     end
     $display("[tb] abort_done seen at cycle %0d, %0d cycles after the abort", cycle,
              cycle - abort_cycle);
+    abort_retry_addr = -1;
+    abort_reads_needed = 0;
     void'(echo_dram.open_accesses(desc.read_timeout, desc.write_timeout));
     echo_dram.quiet = 1'b1;
     apb.read(12'h008, value);
@@ -391,6 +410,8 @@ class bdn_tb_directed extends bdn_tb_env;
       if (k == abort_index) begin
         wait_trigger(reads, retry, retry_addr);
         if (cfg.scenario_args.size() > 2) clocks(cfg.scenario_args[2]);
+        abort_reads_needed = reads;
+        abort_retry_addr = retry ? retry_addr : -1;
         abort_job(desc);
         apb.read(12'h014, value);
         job_offset = k + 1 - int'(value);
@@ -702,6 +723,9 @@ class bdn_tb_directed extends bdn_tb_env;
     if (!echo_dram.drained()) error("DRAM model still holds responses the block never took");
     $display("[tb] %0d fault records around aborts, %0d stale responses sent", tolerated,
              echo_dram.echoes_sent);
+    if (abort_done_seen || cfg.scenario.substr(0, 4) == "abort")
+      $display("[tb] tiles outstanding at the abort: %0d returned with data, %0d concealed",
+               collector.abort_tiles[0], collector.abort_tiles[1]);
   endtask
 
   virtual task automatic run();
