@@ -280,10 +280,29 @@ class bdn_tb_case;
       "rburst": begin
         bdn_tb_burst_t burst;
         int            fields[6];
-        void'($sscanf(line, "%s %d %d %d %d %d %d", key, fields[0], fields[1], fields[2], fields[3],
-                      fields[4], fields[5]));
-        burst = '{fields[0], fields[1], fields[2], fields[3], fields[4], fields[5] != 0, -1, 1'b0,
-                  1'b0, 1'b0};
+        void'($sscanf(
+            line,
+            "%s %d %d %d %d %d %d",
+            key,
+            fields[0],
+            fields[1],
+            fields[2],
+            fields[3],
+            fields[4],
+            fields[5]
+        ));
+        burst = '{
+            fields[0],
+            fields[1],
+            fields[2],
+            fields[3],
+            fields[4],
+            fields[5] != 0,
+            -1,
+            1'b0,
+            1'b0,
+            1'b0
+        };
         job.read_plan.push_back(burst);
       end
       "fault": begin

@@ -103,7 +103,7 @@ class bdn_tb_collector;
   // Response to the repeat of a rejected tile per job, OKAY or SLVERR
   int              repair_resp[int];
   // Tiles of reads outstanding at an abort, returned with data or concealed
-  int              abort_tiles[2];
+  int              abort_tiles        [2];
 
   function new();
     errors = 0;
@@ -246,21 +246,33 @@ class bdn_tb_collector;
     tile = txn.received / per_tile;
     while (txn.tile_concealed.size() <= tile) begin
       txn.tile_concealed.push_back(resp != 2'b00);
-      abort_tiles[resp != 2'b00]++;
+      abort_tiles[resp!=2'b00]++;
     end
     concealed = txn.tile_concealed[tile];
     if (resp != (concealed ? 2'b10 : 2'b00))
       error($sformatf(
             "read seq %0d tile %0d/%0d/%0d beat %0d resp %0d mixed with resp %0d in one tile",
-            txn.seq, txn.plane, txn.row, txn.col + tile, txn.received % per_tile, resp,
-            concealed ? 2 : 0));
+            txn.seq,
+            txn.plane,
+            txn.row,
+            txn.col + tile,
+            txn.received % per_tile,
+            resp,
+            concealed ? 2 : 0
+            ));
     else if (data != (concealed ? txn.concealed[txn.received] : txn.expected[txn.received])) begin
       data_mismatches++;
       error($sformatf(
             "read seq %0d tile %0d/%0d/%0d beat %0d after abort: got %032h expected %032h (%s)",
-            txn.seq, txn.plane, txn.row, txn.col + tile, txn.received % per_tile, data,
+            txn.seq,
+            txn.plane,
+            txn.row,
+            txn.col + tile,
+            txn.received % per_tile,
+            data,
             concealed ? txn.concealed[txn.received] : txn.expected[txn.received],
-            concealed ? "concealment" : "data"));
+            concealed ? "concealment" : "data"
+            ));
     end
   endfunction
 

@@ -1,4 +1,4 @@
-// Directed scenarios: abort, register access, fault log backlog, stale responses
+// Directed top-level scenarios
 
 // DRAM model that can send a read response a second time, and that checks
 // the accesses still open when an abort ends. An echo rule (kind E) names a
@@ -13,16 +13,16 @@ class bdn_tb_dram_echo extends bdn_tb_dram;
   bit             echo_in_flight;
   bit             echo_holds_ar;
   longint         echo_due;
-  bdn_tb_dram_txn echo_queue        [$];
-  int             echo_latency      [$];
+  bdn_tb_dram_txn echo_queue       [$];
+  int             echo_latency     [$];
   bit             ar_allow;
   int             echoes_sent;
   bit             quiet;
   int             late_accesses;
 
   // Counter figures by buffer
-  longint         reference_headers [$];
-  longint         reference_data    [$];
+  longint         reference_headers[$];
+  longint         reference_data   [$];
   longint         sectors_written;
   longint         sectors_read;
   longint         record_reads;
@@ -86,8 +86,8 @@ class bdn_tb_dram_echo extends bdn_tb_dram;
     // Accesses after an abort has ended
     if (quiet && ((vif.arvalid && vif.arready) || (vif.awvalid && vif.awready))) begin
       late_accesses++;
-      error($sformatf("%s at cycle %0d after abort_done", vif.arvalid && vif.arready ? "AR" : "AW",
-                      now));
+      error($sformatf(
+            "%s at cycle %0d after abort_done", vif.arvalid && vif.arready ? "AR" : "AW", now));
     end
 
     // Figures for the counter registers
@@ -103,7 +103,7 @@ class bdn_tb_dram_echo extends bdn_tb_dram;
     end
 
     r_done = vif.rvalid && vif.rready && vif.rlast;
-    done = r_current;
+    done   = r_current;
     if (r_done && done == echo) begin
       echo_in_flight = 1'b0;
       echo_holds_ar  = 1'b0;
@@ -114,9 +114,9 @@ class bdn_tb_dram_echo extends bdn_tb_dram;
       if (int'(vif.arid) == echo.id) begin
         echo.ready = now;
         r_pending.push_front(echo);
-        echo_wait_ar = 1'b0;
+        echo_wait_ar   = 1'b0;
         echo_in_flight = 1'b1;
-        echo_holds_ar = 1'b1;
+        echo_holds_ar  = 1'b1;
         echoes_sent++;
         $display("[tb] dram: response of id %0d at %010h sent again at cycle %0d, AR %010h held",
                  echo.id, echo.addr, now, vif.araddr);
@@ -141,11 +141,13 @@ class bdn_tb_dram_echo extends bdn_tb_dram;
       echo_in_flight = 1'b1;
       echo_holds_ar = 1'b1;
       echoes_sent++;
-      $display("[tb] dram: response of id %0d at %010h sent again at cycle %0d, no read of that id outstanding",
-               echo.id, echo.addr, now);
+      $display(
+          "[tb] dram: response of id %0d at %010h sent again at cycle %0d, no read of that id outstanding",
+          echo.id, echo.addr, now);
     end
     if (echo_wait_ar && !ar_allow) vif.arready <= 1'b0;
     if (echo_holds_ar) vif.arready <= 1'b0;
+    injected_r_beat <= r_busy && r_current == echo;
   endfunction
 
   function bit id_busy(int id);
@@ -164,7 +166,11 @@ class bdn_tb_dram_echo extends bdn_tb_dram;
         open++;
         error($sformatf(
               "read id %0d at %010h issued at cycle %0d still open at abort_done (cycle %0d)",
-              r_pending[i].id, r_pending[i].addr, r_pending[i].issued, now));
+              r_pending[i].id,
+              r_pending[i].addr,
+              r_pending[i].issued,
+              now
+              ));
       end
     end
     foreach (b_pending[i]) begin
@@ -172,13 +178,20 @@ class bdn_tb_dram_echo extends bdn_tb_dram;
         open++;
         error($sformatf(
               "write id %0d at %010h issued at cycle %0d still open at abort_done (cycle %0d)",
-              b_pending[i].id, b_pending[i].addr, b_pending[i].issued, now));
+              b_pending[i].id,
+              b_pending[i].addr,
+              b_pending[i].issued,
+              now
+              ));
       end
     end
     if (aw_queue.size() > 0) begin
       open++;
-      error($sformatf("write id %0d at %010h still has data to send at abort_done", aw_queue[0].id,
-                      aw_queue[0].addr));
+      error($sformatf(
+            "write id %0d at %010h still has data to send at abort_done",
+            aw_queue[0].id,
+            aw_queue[0].addr
+            ));
     end
     return open;
   endfunction
@@ -191,8 +204,8 @@ endclass
 
 class bdn_tb_directed extends bdn_tb_env;
   bdn_tb_dram_echo echo_dram;
-  int              cause_records    [16];
-  int              tolerated_tags   [$];
+  int              cause_records      [16];
+  int              tolerated_tags     [ $];
   int              tolerated;
   bit              abort_pending;
   int              abort_reads_needed;
@@ -246,8 +259,9 @@ class bdn_tb_directed extends bdn_tb_env;
         if (match_fault(entry)) continue;
         if (tolerated_tag(int'(entry[23:16]))) begin
           tolerated++;
-          $display("[tb] fault logged around the abort: plane %0d row %0d col %0d tag %0d cause %0d",
-                   entry[15], entry[14:6], entry[5:0], entry[23:16], entry[27:24]);
+          $display(
+              "[tb] fault logged around the abort: plane %0d row %0d col %0d tag %0d cause %0d",
+              entry[15], entry[14:6], entry[5:0], entry[23:16], entry[27:24]);
           continue;
         end
         if (int'(entry[27:24]) == allowed_cause) begin
@@ -256,7 +270,13 @@ class bdn_tb_directed extends bdn_tb_env;
         end
         error($sformatf(
               "fault logged: plane %0d row %0d col %0d tag %0d cause %0d recovered %0d",
-              entry[15], entry[14:6], entry[5:0], entry[23:16], entry[27:24], entry[28]));
+              entry[15],
+              entry[14:6],
+              entry[5:0],
+              entry[23:16],
+              entry[27:24],
+              entry[28]
+              ));
       end
     end
     if (status[2]) begin
@@ -274,10 +294,9 @@ class bdn_tb_directed extends bdn_tb_env;
     bit [127:0] data;
     data = '0;
     if (desc.depth10) begin
-      for (int j = 0; j < 8; j++)
-      data[16*j+:16] = 16'(desc.conceal[plane == 0 ? 0 : 1 + j % 2] << 6);
+      for (int j = 0; j < 8; j++) data[16*j+:16] = 16'(desc.conceal[plane==0?0 : 1+j%2] << 6);
     end else begin
-      for (int j = 0; j < 16; j++) data[8*j+:8] = 8'(desc.conceal[plane == 0 ? 0 : 1 + j % 2]);
+      for (int j = 0; j < 16; j++) data[8*j+:8] = 8'(desc.conceal[plane==0?0 : 1+j%2]);
     end
     return data;
   endfunction
@@ -312,14 +331,15 @@ class bdn_tb_directed extends bdn_tb_env;
         break;
       @(posedge vif.clk);
     end
-    $display("[tb] abort trigger at cycle %0d after %0d cycles: %0d DRAM reads outstanding (%0d asked), %0d writes awaiting a response",
-             cycle, cycle - start, dram.outstanding_reads, reads, dram.b_pending.size());
+    $display(
+        "[tb] abort trigger at cycle %0d after %0d cycles: %0d DRAM reads outstanding (%0d asked), %0d writes awaiting a response",
+        cycle, cycle - start, dram.outstanding_reads, reads, dram.b_pending.size());
   endtask
 
   task automatic abort_job(bdn_tb_job_desc desc);
-    bit [31:0] value;
-    int        per_tile;
-    longint    abort_cycle;
+    bit     [31:0] value;
+    int            per_tile;
+    longint        abort_cycle;
 
     // No read is left half presented, so every read is either queued before
     // the abort or refused after it. A write still presented may go either
@@ -345,12 +365,16 @@ class bdn_tb_directed extends bdn_tb_env;
     for (int i = expected_faults.size() - 1; i >= 0; i--)
       if (tolerated_tag(expected_faults[i].tag)) expected_faults.delete(i);
 
-    $display("[tb] abort at cycle %0d: %0d codec reads and %0d writes outstanding, %0d DRAM reads, %0d DRAM writes",
-             cycle, collector.reads.size(), collector.writes.size(), dram.outstanding_reads,
-             dram.b_pending.size() + dram.aw_queue.size());
+    $display(
+        "[tb] abort at cycle %0d: %0d codec reads and %0d writes outstanding, %0d DRAM reads, %0d DRAM writes",
+        cycle, collector.reads.size(), collector.writes.size(), dram.outstanding_reads,
+        dram.b_pending.size() + dram.aw_queue.size());
     if (abort_reads_needed > 0 && dram.outstanding_reads < abort_reads_needed)
-      error($sformatf("%0d DRAM reads outstanding at the abort, %0d planned", dram.outstanding_reads,
-                      abort_reads_needed));
+      error($sformatf(
+            "%0d DRAM reads outstanding at the abort, %0d planned",
+            dram.outstanding_reads,
+            abort_reads_needed
+            ));
     if (abort_retry_addr >= 0 && !retry_pending(abort_retry_addr))
       error($sformatf("no write retry of %010h pending at the abort", abort_retry_addr));
     abort_pending = 1'b1;
@@ -363,7 +387,7 @@ class bdn_tb_directed extends bdn_tb_env;
     end
     $display("[tb] abort_done seen at cycle %0d, %0d cycles after the abort", cycle,
              cycle - abort_cycle);
-    abort_retry_addr = -1;
+    abort_retry_addr   = -1;
     abort_reads_needed = 0;
     void'(echo_dram.open_accesses(desc.read_timeout, desc.write_timeout));
     echo_dram.quiet = 1'b1;
@@ -388,12 +412,12 @@ class bdn_tb_directed extends bdn_tb_env;
   endtask
 
   task automatic run_abort();
-    bit [31:0] value;
-    int        abort_index;
-    int        reads;
-    bit        retry;
-    longint    retry_addr;
-    bdn_tb_job_desc desc;
+    bit             [31:0] value;
+    int                    abort_index;
+    int                    reads;
+    bit                    retry;
+    longint                retry_addr;
+    bdn_tb_job_desc        desc;
     abort_index = cfg.scenario_args.size() > 0 ? cfg.scenario_args[0] : 0;
     reads = cfg.scenario_args.size() > 1 ? cfg.scenario_args[1] : 0;
     retry = 1'b0;
@@ -411,7 +435,7 @@ class bdn_tb_directed extends bdn_tb_env;
         wait_trigger(reads, retry, retry_addr);
         if (cfg.scenario_args.size() > 2) clocks(cfg.scenario_args[2]);
         abort_reads_needed = reads;
-        abort_retry_addr = retry ? retry_addr : -1;
+        abort_retry_addr   = retry ? retry_addr : -1;
         abort_job(desc);
         apb.read(12'h014, value);
         job_offset = k + 1 - int'(value);
@@ -479,7 +503,7 @@ class bdn_tb_directed extends bdn_tb_env;
     bit [31:0] unused;
     bit        slverr;
     bit [11:0] read_only[$];
-    bit [11:0] unmapped[$];
+    bit [11:0] unmapped [$];
 
     // Reset values
     expect_read(12'h000, 32'hBDF0_0001, "reset");
@@ -497,12 +521,34 @@ class bdn_tb_directed extends bdn_tb_env;
     end
 
     // Read-only and write-only registers, unmapped offsets
-    read_only = '{12'h000, 12'h008, 12'h014, 12'h018, 12'h01C, 12'h020, 12'h024, 12'h028, 12'h0C0,
-                  12'h0C4, 12'h0D0, 12'h0FC};
+    read_only = '{
+        12'h000,
+        12'h008,
+        12'h014,
+        12'h018,
+        12'h01C,
+        12'h020,
+        12'h024,
+        12'h028,
+        12'h0C0,
+        12'h0C4,
+        12'h0D0,
+        12'h0FC
+    };
     foreach (read_only[i]) refused(1'b1, read_only[i]);
     refused(1'b0, 12'h004);
-    unmapped = '{12'h030, 12'h03C, 12'h05C, 12'h080, 12'h0BC, 12'h100, 12'h134, 12'h13C, 12'h160,
-                 12'hFFC};
+    unmapped = '{
+        12'h030,
+        12'h03C,
+        12'h05C,
+        12'h080,
+        12'h0BC,
+        12'h100,
+        12'h134,
+        12'h13C,
+        12'h160,
+        12'hFFC
+    };
     foreach (unmapped[i]) begin
       refused(1'b0, unmapped[i]);
       refused(1'b1, unmapped[i]);
@@ -604,8 +650,14 @@ class bdn_tb_directed extends bdn_tb_env;
           if (offset == 'h5C) continue;
           apb.read(12'(offset), value);
           if (value != shadow_value(cfg.jobs[k], offset))
-            error($sformatf("shadow %03h reads %08h while armed, %08h written", offset, value,
-                            shadow_value(cfg.jobs[k], offset)));
+            error($sformatf(
+                  "shadow %03h reads %08h while armed, %08h written",
+                  offset,
+                  value,
+                  shadow_value(
+                      cfg.jobs[k], offset
+                  )
+                  ));
         end
       end else begin
         $display("[tb] job %0d was not armed behind a running job (STATUS %08h)", k, value);
@@ -650,24 +702,31 @@ class bdn_tb_directed extends bdn_tb_env;
     int        matched;
     int        listed;
     log_held = 1'b0;
-    listed = expected_faults.size();
-    matched = 0;
+    listed   = expected_faults.size();
+    matched  = 0;
     forever begin
       apb.read(12'h018, entry);
       if (!entry[31]) break;
       faults++;
       cause_records[entry[27:24]]++;
       if (match_fault(entry)) matched++;
-      else error($sformatf("fault logged: plane %0d row %0d col %0d tag %0d cause %0d (unexpected or twice)",
-                           entry[15], entry[14:6], entry[5:0], entry[23:16], entry[27:24]));
+      else
+        error($sformatf(
+              "fault logged: plane %0d row %0d col %0d tag %0d cause %0d (unexpected or twice)",
+              entry[15],
+              entry[14:6],
+              entry[5:0],
+              entry[23:16],
+              entry[27:24]
+              ));
     end
     apb.read(12'h01C, overflow);
     expected_overflow = int'(overflow);
     $display("[tb] held log: %0d records read, %0d lost to overflow, %0d faults expected", matched,
              overflow, listed);
     if (matched + int'(overflow) != listed)
-      error($sformatf("%0d records and %0d overflows for %0d faulted tiles", matched, overflow,
-                      listed));
+      error($sformatf(
+            "%0d records and %0d overflows for %0d faulted tiles", matched, overflow, listed));
     if (listed > 32 && matched != 32)
       error($sformatf("%0d records kept in a log of 32 with %0d faults", matched, listed));
     // Tiles lost to the overflow are not listed
@@ -692,11 +751,16 @@ class bdn_tb_directed extends bdn_tb_env;
       apb.read(12'(32'h100 + 4 * cause), value);
       sum += longint'(value);
       if (value < cause_records[cause] || (overflow == 0 && value != cause_records[cause]))
-        error($sformatf("FAULT_COUNT cause %0d reads %0d, %0d records logged", cause, value,
-                        cause_records[cause]));
+        error($sformatf(
+              "FAULT_COUNT cause %0d reads %0d, %0d records logged",
+              cause,
+              value,
+              cause_records[cause]
+              ));
     end
     if (sum != longint'(faults) + longint'(overflow))
-      error($sformatf("FAULT_COUNT total %0d, %0d records and %0d overflows", sum, faults, overflow));
+      error($sformatf("FAULT_COUNT total %0d, %0d records and %0d overflows", sum, faults, overflow
+            ));
     expect_read(12'h02C, 32'(refused_writes), "REFUSED_WRITES");
     expect_read(12'h140, 32'(echo_dram.sectors_written), "SECTORS_WRITTEN");
     expect_read(12'h144, 32'(echo_dram.sectors_read), "SECTORS_READ");
@@ -708,8 +772,11 @@ class bdn_tb_directed extends bdn_tb_env;
       sum += longint'(value);
     end
     if (sum != tile_requests() - longint'(illegal_reads))
-      error($sformatf("TILES_HIT to TILES_FAULTED add up to %0d, %0d legal tile requests", sum,
-                      tile_requests() - longint'(illegal_reads)));
+      error($sformatf(
+            "TILES_HIT to TILES_FAULTED add up to %0d, %0d legal tile requests",
+            sum,
+            tile_requests() - longint'(illegal_reads)
+            ));
   endtask
 
   virtual task automatic final_checks();
@@ -718,14 +785,17 @@ class bdn_tb_directed extends bdn_tb_env;
       check_counters();
     super.final_checks();
     if (cfg.scenario == "stale" && echo_dram.echoes_sent != cfg.expect_stale)
-      error($sformatf("%0d responses sent twice, %0d planned", echo_dram.echoes_sent,
-                      cfg.expect_stale));
+      error($sformatf(
+            "%0d responses sent twice, %0d planned", echo_dram.echoes_sent, cfg.expect_stale));
     if (!echo_dram.drained()) error("DRAM model still holds responses the block never took");
     $display("[tb] %0d fault records around aborts, %0d stale responses sent", tolerated,
              echo_dram.echoes_sent);
     if (abort_done_seen || cfg.scenario.substr(0, 4) == "abort")
-      $display("[tb] tiles outstanding at the abort: %0d returned with data, %0d concealed",
-               collector.abort_tiles[0], collector.abort_tiles[1]);
+      $display(
+          "[tb] tiles outstanding at the abort: %0d returned with data, %0d concealed",
+          collector.abort_tiles[0],
+          collector.abort_tiles[1]
+      );
   endtask
 
   virtual task automatic run();

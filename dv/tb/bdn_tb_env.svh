@@ -19,7 +19,7 @@ class bdn_tb_env;
   int                     allowed_faults;
   int                     illegal_reads;
   int                     expected_overflow;
-  bdn_tb_fault_t          expected_faults[$];
+  bdn_tb_fault_t          expected_faults   [$];
 
   function new(virtual bdn_tb_apb_if apb_vif, virtual bdn_tb_axi_if #(32, 6, 128) codec_vif,
                virtual bdn_tb_axi_if #(40, 6, 128) dram_vif, virtual bdn_tb_reset_if reset_vif,

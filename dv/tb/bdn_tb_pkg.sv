@@ -2,6 +2,10 @@
 
 package bdn_tb_pkg;
 
+  // Set while the DRAM model sends a read beat with no read of its ID
+  // outstanding, which the port checker must let through
+  bit injected_r_beat;
+
   `include "bdn_tb_random.svh"
   `include "bdn_tb_stats.svh"
   `include "bdn_tb_frame.svh"
