@@ -86,7 +86,7 @@ Test                    What it checks
                         responses come just before and just after the timeout
 ``stale_response``      A read response sent twice, the copy arriving after the
                         tracker was given a new tile and before its read was
-                        accepted
+                        accepted, or later while the tracker is idle
 ``registers``           Reset values, refused accesses, byte strobes, reads that
                         break each burst rule, the shadow against the active
                         copy, and an AW and an AR in the first cycle after the

@@ -84,7 +84,7 @@ on the right beat, known valids, and every valid low in reset.
 | `abort_reads` | Abort once 32 DRAM reads are outstanding and a record write retry is pending, then a normal job | See the abort checks below |
 | `abort_switch` | Abort while a job drains with the next job armed, then a 10-bit job | Armed job dropped, see the abort checks below |
 | `abort_timeouts` | Abort with fills, misses and header row reads whose responses come just before and just after the read timeout | `STALE_COUNT` for the late ones, see the abort checks below |
-| `stale_response` | The DRAM model sends a read response a second time once the same ID is presented again and before it is accepted, three times per job at both depths | `STALE_COUNT`, no fault and no wrong data anywhere |
+| `stale_response` | The DRAM model sends a read response a second time once the same ID is presented again and before it is accepted (three times per job), and once some hundred cycles later while no read of that ID is outstanding, at both depths | `STALE_COUNT`, no fault and no wrong data anywhere |
 | `registers` | Reset values, PSLVERR for read-only, write-only and unmapped offsets, byte strobes, ten reads that each break one burst rule, then three jobs each armed while the one before runs, the next frame's first write and read presented in the first cycle after the last write response | Nothing changed by a refused write, `ILLEGAL_READS`, shadow and active copy apart while armed |
 | `counters` | Two jobs with faults of four causes and a rejected burst, with interrupt handling as firmware does it | `FAULT_COUNT` per cause against the records, the refused-write and bandwidth counters against the DRAM model's figures, the tile counters against the tile requests |
 | `perf_p010` | 1920x1088 P010 frame written at full rate, then read back at full rate | At least 3.8 samples per clock compressing and 7.2 decompressing |
