@@ -1,8 +1,10 @@
 // One row lane of the compressor. It takes one sample of its row per clock
 // together with the sample above, predicts it with MED, maps the residual and
-// Rice codes it a pair at a time. Pair codes are packed into 128-bit words of
-// the lane's substream buffer, which holds two tiles so that the assembler can
-// read one tile while the lane writes the next.
+// Rice codes it a pair at a time. Pair codes are packed into the words of the
+// lane's substream buffer, which holds two tiles so that the assembler can
+// read one tile while the lane writes the next. The sizes and Rice constants
+// are parameters so that the round-trip proof can run a small tile, and the
+// defaults give the block's lane.
 
 module bdn_compressor_lane
   import bdn_pkg::*;
@@ -10,39 +12,48 @@ module bdn_compressor_lane
     parameter bit FIRST_ROW = 1'b0,
     parameter int unsigned COLS = TILE_COLS,
     parameter int unsigned HALF_WORDS = 8,
+    parameter int unsigned SAMPLE_BITS = SAMPLE_W,
+    parameter int unsigned DEPTH_NARROW = 8,
+    parameter int unsigned DEPTH_WIDE = 10,
+    parameter int unsigned K_START_NARROW = K_START_8,
+    parameter int unsigned K_START_WIDE = K_START_10,
+    parameter int unsigned K_MAX_NARROW = K_MAX_8,
+    parameter int unsigned K_MAX_WIDE = K_MAX_10,
+    parameter int unsigned ESCAPE = UNARY_MAX,
+    parameter int unsigned WORD_BITS = WORD_W,
     localparam int unsigned COLUMN_W = $clog2(COLS),
     localparam int unsigned WORD_ADDR_W = $clog2(HALF_WORDS),
     localparam int unsigned ADDR_W = WORD_ADDR_W + 1
 ) (
-    input  logic                clk,
-    input  logic                rst_n,
-    input  logic                depth10,
-    input  logic                scan_lane_valid_s1,
-    input  logic [COLUMN_W-1:0] scan_lane_column_s1,
-    input  logic                scan_lane_chroma_s1,
-    input  logic                scan_lane_half_s1,
-    input  logic [SAMPLE_W-1:0] scan_lane_sample_s1,
-    input  logic [SAMPLE_W-1:0] scan_lane_above_s1,
-    output logic                lane_scan_done_s6,
-    output logic [LENGTH_W-1:0] lane_scan_length_s6,
-    input  logic                asm_lane_read_enable,
-    input  logic [  ADDR_W-1:0] asm_lane_read_addr,
-    output logic [  WORD_W-1:0] lane_asm_read_data
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic                   depth10,
+    input  logic                   scan_lane_valid_s1,
+    input  logic [   COLUMN_W-1:0] scan_lane_column_s1,
+    input  logic                   scan_lane_chroma_s1,
+    input  logic                   scan_lane_half_s1,
+    input  logic [SAMPLE_BITS-1:0] scan_lane_sample_s1,
+    input  logic [SAMPLE_BITS-1:0] scan_lane_above_s1,
+    output logic                   lane_scan_done_s6,
+    output logic [   LENGTH_W-1:0] lane_scan_length_s6,
+    input  logic                   asm_lane_read_enable,
+    input  logic [     ADDR_W-1:0] asm_lane_read_addr,
+    output logic [  WORD_BITS-1:0] lane_asm_read_data
 );
 
-  localparam int unsigned PAIR_W = 2 * (UNARY_MAX + SAMPLE_W);
+  localparam int unsigned PAIR_W = 2 * (ESCAPE + SAMPLE_BITS);
   localparam int unsigned PAIR_LENGTH_W = $clog2(PAIR_W + 1);
-  localparam int unsigned UNARY_W = 2 * UNARY_MAX;
+  localparam int unsigned UNARY_W = 2 * ESCAPE;
   localparam int unsigned UNARY_LENGTH_W = $clog2(UNARY_W + 1);
-  localparam int unsigned QUOTIENT_W = $clog2(UNARY_MAX + 1);
-  localparam int unsigned PACK_W = WORD_W + PAIR_W;
-  localparam int unsigned FILL_W = $clog2(WORD_W);
+  localparam int unsigned QUOTIENT_W = $clog2(ESCAPE + 1);
+  localparam int unsigned PACK_W = WORD_BITS + PAIR_W;
+  localparam int unsigned FILL_W = $clog2(WORD_BITS);
 
   // Neighbour history
-  logic [SAMPLE_W-1:0] sample_left1_q;
-  logic [SAMPLE_W-1:0] sample_left2_q;
-  logic [SAMPLE_W-1:0] above_left1_q;
-  logic [SAMPLE_W-1:0] above_left2_q;
+  logic [SAMPLE_BITS-1:0] sample_left1_q;
+  logic [SAMPLE_BITS-1:0] sample_left2_q;
+  logic [SAMPLE_BITS-1:0] above_left1_q;
+  logic [SAMPLE_BITS-1:0] above_left2_q;
 
   always_ff @(posedge clk) begin
     if (scan_lane_valid_s1) begin
@@ -53,16 +64,19 @@ module bdn_compressor_lane
     end
   end
 
+  localparam logic [SAMPLE_BITS-1:0] MID_NARROW = SAMPLE_BITS'(1 << (DEPTH_NARROW - 1));
+  localparam logic [SAMPLE_BITS-1:0] MID_WIDE = SAMPLE_BITS'(1 << (DEPTH_WIDE - 1));
+
   // MED prediction
-  logic [SAMPLE_W-1:0] predict_left;
-  logic [SAMPLE_W-1:0] predict_above;
-  logic [SAMPLE_W-1:0] predict_corner;
-  logic [SAMPLE_W-1:0] predict_low;
-  logic [SAMPLE_W-1:0] predict_high;
-  logic [SAMPLE_W-1:0] predict_gradient;
-  logic [SAMPLE_W-1:0] predict_median;
-  logic [SAMPLE_W-1:0] predict_value;
-  logic                predict_first;
+  logic [SAMPLE_BITS-1:0] predict_left;
+  logic [SAMPLE_BITS-1:0] predict_above;
+  logic [SAMPLE_BITS-1:0] predict_corner;
+  logic [SAMPLE_BITS-1:0] predict_low;
+  logic [SAMPLE_BITS-1:0] predict_high;
+  logic [SAMPLE_BITS-1:0] predict_gradient;
+  logic [SAMPLE_BITS-1:0] predict_median;
+  logic [SAMPLE_BITS-1:0] predict_value;
+  logic                   predict_first;
 
   always_comb begin
     predict_left = scan_lane_chroma_s1 ? sample_left2_q : sample_left1_q;
@@ -85,7 +99,7 @@ module bdn_compressor_lane
     else predict_median = predict_gradient;
 
     if (FIRST_ROW) begin
-      if (predict_first) predict_value = depth10 ? SAMPLE_W'(512) : SAMPLE_W'(128);
+      if (predict_first) predict_value = depth10 ? MID_WIDE : MID_NARROW;
       else predict_value = predict_left;
     end else begin
       if (predict_first) predict_value = predict_above;
@@ -93,13 +107,13 @@ module bdn_compressor_lane
     end
   end
 
-  logic                valid_s2;
-  logic                pair_s2;
-  logic                pair_first_s2;
-  logic                last_s2;
-  logic                half_s2;
-  logic [SAMPLE_W-1:0] sample_s2;
-  logic [SAMPLE_W-1:0] predict_s2;
+  logic                   valid_s2;
+  logic                   pair_s2;
+  logic                   pair_first_s2;
+  logic                   last_s2;
+  logic                   half_s2;
+  logic [SAMPLE_BITS-1:0] sample_s2;
+  logic [SAMPLE_BITS-1:0] predict_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_s2 <= 1'b0;
@@ -118,25 +132,26 @@ module bdn_compressor_lane
   end
 
   // Residual and zigzag map
-  logic [SAMPLE_W-1:0] residual;
-  logic [SAMPLE_W-1:0] mapped;
+  logic [SAMPLE_BITS-1:0] residual;
+  logic [SAMPLE_BITS-1:0] mapped;
 
   always_comb begin
     residual = sample_s2 - predict_s2;
+    mapped   = '0;
     if (depth10) begin
-      mapped = {residual[SAMPLE_W-2:0], 1'b0} ^ {SAMPLE_W{residual[SAMPLE_W-1]}};
+      mapped[DEPTH_WIDE-1:0] = {residual[DEPTH_WIDE-2:0], 1'b0} ^ {DEPTH_WIDE{residual[DEPTH_WIDE-1]}};
     end else begin
-      mapped = '0;
-      mapped[7:0] = {residual[6:0], 1'b0} ^ {8{residual[7]}};
+      mapped[DEPTH_NARROW-1:0] = {residual[DEPTH_NARROW-2:0], 1'b0}
+                               ^ {DEPTH_NARROW{residual[DEPTH_NARROW-1]}};
     end
   end
 
-  logic                valid_s3;
-  logic                pair_s3;
-  logic                pair_first_s3;
-  logic                last_s3;
-  logic                half_s3;
-  logic [SAMPLE_W-1:0] mapped_s3;
+  logic                   valid_s3;
+  logic                   pair_s3;
+  logic                   pair_first_s3;
+  logic                   last_s3;
+  logic                   half_s3;
+  logic [SAMPLE_BITS-1:0] mapped_s3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_s3 <= 1'b0;
@@ -154,47 +169,47 @@ module bdn_compressor_lane
   end
 
   // Rice pieces of a pair
-  logic [SAMPLE_W-1:0] mapped_even_q;
+  logic [SAMPLE_BITS-1:0] mapped_even_q;
   logic [K_W-1:0] rice_k_q;
 
   always_ff @(posedge clk) begin
     if (valid_s3 && !pair_s3) mapped_even_q <= mapped_s3;
   end
 
-  logic                  pair_fire;
-  logic [       K_W-1:0] rice_k;
-  logic [       K_W-1:0] rice_k_next;
-  logic [       K_W-1:0] rice_k_max;
-  logic [  SAMPLE_W-1:0] pair_value           [2];
-  logic [  SAMPLE_W-1:0] pair_quotient        [2];
-  logic [QUOTIENT_W-1:0] pair_quotient_clipped[2];
-  logic [           1:0] pair_escape;
-  logic [ UNARY_MAX-1:0] pair_unary_part      [2];
-  logic [QUOTIENT_W-1:0] pair_unary_length    [2];
-  logic [  SAMPLE_W-1:0] pair_remainder       [2];
-  logic [       K_W-1:0] pair_remainder_length[2];
-  logic [  QUOTIENT_W:0] pair_quotient_sum;
+  logic                   pair_fire;
+  logic [        K_W-1:0] rice_k;
+  logic [        K_W-1:0] rice_k_next;
+  logic [        K_W-1:0] rice_k_max;
+  logic [SAMPLE_BITS-1:0] pair_value           [2];
+  logic [SAMPLE_BITS-1:0] pair_quotient        [2];
+  logic [ QUOTIENT_W-1:0] pair_quotient_clipped[2];
+  logic [            1:0] pair_escape;
+  logic [     ESCAPE-1:0] pair_unary_part      [2];
+  logic [ QUOTIENT_W-1:0] pair_unary_length    [2];
+  logic [SAMPLE_BITS-1:0] pair_remainder       [2];
+  logic [        K_W-1:0] pair_remainder_length[2];
+  logic [   QUOTIENT_W:0] pair_quotient_sum;
 
   always_comb begin
     pair_fire = valid_s3 && pair_s3;
-    rice_k = pair_first_s3 ? (depth10 ? K_W'(K_START_10) : K_W'(K_START_8)) : rice_k_q;
-    rice_k_max = depth10 ? K_W'(K_MAX_10) : K_W'(K_MAX_8);
+    rice_k = pair_first_s3 ? (depth10 ? K_W'(K_START_WIDE) : K_W'(K_START_NARROW)) : rice_k_q;
+    rice_k_max = depth10 ? K_W'(K_MAX_WIDE) : K_W'(K_MAX_NARROW);
     pair_value[0] = mapped_even_q;
     pair_value[1] = mapped_s3;
 
     for (int v = 0; v < 2; v++) begin
       pair_quotient[v] = pair_value[v] >> rice_k;
-      pair_escape[v] = (pair_quotient[v] >= SAMPLE_W'(UNARY_MAX));
-      pair_quotient_clipped[v] = pair_escape[v] ? QUOTIENT_W'(UNARY_MAX)
+      pair_escape[v] = (pair_quotient[v] >= SAMPLE_BITS'(ESCAPE));
+      pair_quotient_clipped[v] = pair_escape[v] ? QUOTIENT_W'(ESCAPE)
                                                 : QUOTIENT_W'(pair_quotient[v]);
-      for (int b = 0; b < UNARY_MAX; b++) begin
+      for (int b = 0; b < ESCAPE; b++) begin
         pair_unary_part[v][b] = (QUOTIENT_W'(b) < pair_quotient_clipped[v]);
       end
-      pair_unary_length[v] = pair_escape[v] ? QUOTIENT_W'(UNARY_MAX)
-                                            : pair_quotient_clipped[v] + 1'b1;
+      pair_unary_length[v] = pair_escape[v] ? QUOTIENT_W'(ESCAPE) : pair_quotient_clipped[v] + 1'b1;
       pair_remainder[v] = pair_escape[v] ? pair_value[v]
-                                         : pair_value[v] & ~({SAMPLE_W{1'b1}} << rice_k);
-      pair_remainder_length[v] = pair_escape[v] ? (depth10 ? K_W'(10) : K_W'(8)) : rice_k;
+                                         : pair_value[v] & ~({SAMPLE_BITS{1'b1}} << rice_k);
+      pair_remainder_length[v] = pair_escape[v] ? (depth10 ? K_W'(DEPTH_WIDE) : K_W'(DEPTH_NARROW))
+                                                : rice_k;
     end
 
 
@@ -212,13 +227,13 @@ module bdn_compressor_lane
     else if (pair_fire) rice_k_q <= rice_k_next;
   end
 
-  logic                  valid_s4;
-  logic                  last_s4;
-  logic                  half_s4;
-  logic [ UNARY_MAX-1:0] unary_s4           [2];
-  logic [QUOTIENT_W-1:0] unary_length_s4    [2];
-  logic [  SAMPLE_W-1:0] remainder_s4       [2];
-  logic [       K_W-1:0] remainder_length_s4[2];
+  logic                   valid_s4;
+  logic                   last_s4;
+  logic                   half_s4;
+  logic [     ESCAPE-1:0] unary_s4           [2];
+  logic [ QUOTIENT_W-1:0] unary_length_s4    [2];
+  logic [SAMPLE_BITS-1:0] remainder_s4       [2];
+  logic [        K_W-1:0] remainder_length_s4[2];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_s4 <= 1'b0;
@@ -308,7 +323,7 @@ module bdn_compressor_lane
       end else if (valid_s5) begin
         bits_q <= bits_q + LENGTH_W'(code_length_s5);
         if (word_full) begin
-          window_q <= window_merged >> WORD_W;
+          window_q <= window_merged >> WORD_BITS;
           fill_q   <= fill_total[FILL_W-1:0];
           word_q   <= word_q + 1'b1;
         end else begin
@@ -323,24 +338,24 @@ module bdn_compressor_lane
   assign lane_scan_length_s6 = bits_q;
 
   // Substream buffer
-  logic              buffer_write_enable;
-  logic [ADDR_W-1:0] buffer_write_addr;
-  logic [WORD_W-1:0] buffer_write_data;
+  logic                 buffer_write_enable;
+  logic [   ADDR_W-1:0] buffer_write_addr;
+  logic [WORD_BITS-1:0] buffer_write_data;
 
   always_comb begin
     if (flush_q) begin
       buffer_write_enable = (fill_q != '0);
       buffer_write_addr   = {flush_half_q, word_q};
-      buffer_write_data   = window_q[WORD_W-1:0];
+      buffer_write_data   = window_q[WORD_BITS-1:0];
     end else begin
       buffer_write_enable = valid_s5 && word_full;
       buffer_write_addr   = {half_s5, word_q};
-      buffer_write_data   = window_merged[WORD_W-1:0];
+      buffer_write_data   = window_merged[WORD_BITS-1:0];
     end
   end
 
   bdn_ram_1r1w #(
-      .WIDTH(WORD_W),
+      .WIDTH(WORD_BITS),
       .DEPTH(2 * HALF_WORDS)
   ) u_buffer (
       .clk         (clk),

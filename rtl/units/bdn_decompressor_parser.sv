@@ -1,46 +1,63 @@
 // One lane's substream parser, one codeword pair per clock. The loop keeps a
-// 64-bit window aligned to the bit pointer, finds both unary terminators of
+// window of record bits aligned to the bit pointer, finds both unary terminators of
 // the pair in one scan, and picks the next window among copies already
 // shifted by the remainder lengths. Record bits above the window come from a
 // fetch made the cycle before, so the record shifter stays off the loop. Raw
-// and constant records pass through as literal pairs of length 2d or 0.
+// and constant records pass through as literal pairs of length 2d or 0. The
+// sizes and Rice constants are parameters so that the round-trip proof can
+// run a small tile, and the defaults give the block's parser.
 
 module bdn_decompressor_parser
   import bdn_pkg::*;
 #(
-    parameter int unsigned BIT_ADDR_W = LENGTH_W + 3
+    parameter int unsigned BIT_ADDR_W = LENGTH_W + 3,
+    parameter int unsigned COLS = TILE_COLS,
+    parameter int unsigned SAMPLE_BITS = SAMPLE_W,
+    parameter int unsigned DEPTH_NARROW = 8,
+    parameter int unsigned DEPTH_WIDE = 10,
+    parameter int unsigned K_START_NARROW = K_START_8,
+    parameter int unsigned K_START_WIDE = K_START_10,
+    parameter int unsigned K_MAX_NARROW = K_MAX_8,
+    parameter int unsigned K_MAX_WIDE = K_MAX_10,
+    parameter int unsigned ESCAPE = UNARY_MAX,
+    parameter int unsigned WORD_BITS = WORD_W,
+    // The window must hold the longest pair, and three fetched words must
+    // cover three windows from any bit of the first word
+    parameter int unsigned WINDOW_BITS = 64,
+    localparam int unsigned OFFSET_W = $clog2(WORD_BITS)
 ) (
-    input  logic                                    clk,
-    input  logic                                    rst_n,
-    input  logic                                    depth10,
-    input  logic                                    tile_valid,
-    input  logic       [BIT_ADDR_W-1:0]             tile_start,
-    input  tile_mode_e                              tile_mode,
-    input  logic                                    tile_duplicate,
-    input  logic                                    tile_chroma,
-    output logic                                    tile_take,
-    output logic       [BIT_ADDR_W-1:0]             fetch_addr,
-    output logic                                    fetch_next,
-    input  logic       [           2:0][WORD_W-1:0] fetch_words,
-    output logic       [BIT_ADDR_W-8:0]             parse_word,
-    input  logic                                    record_ready,
-    input  logic                                    pair_ready,
-    output logic                                    pair_valid,
-    output logic                                    pair_literal,
-    output logic                                    pair_chroma,
-    output logic       [  SAMPLE_W-1:0]             pair_value0,
-    output logic       [  SAMPLE_W-1:0]             pair_value1,
-    output logic                                    row_done,
-    output logic       [BIT_ADDR_W-1:0]             row_end
+    input  logic                                                clk,
+    input  logic                                                rst_n,
+    input  logic                                                depth10,
+    input  logic                                                tile_valid,
+    input  logic       [         BIT_ADDR_W-1:0]                tile_start,
+    input  tile_mode_e                                          tile_mode,
+    input  logic                                                tile_duplicate,
+    input  logic                                                tile_chroma,
+    output logic                                                tile_take,
+    output logic       [         BIT_ADDR_W-1:0]                fetch_addr,
+    output logic                                                fetch_next,
+    input  logic       [                    2:0][WORD_BITS-1:0] fetch_words,
+    output logic       [BIT_ADDR_W-OFFSET_W-1:0]                parse_word,
+    input  logic                                                record_ready,
+    input  logic                                                pair_ready,
+    output logic                                                pair_valid,
+    output logic                                                pair_literal,
+    output logic                                                pair_chroma,
+    output logic       [        SAMPLE_BITS-1:0]                pair_value0,
+    output logic       [        SAMPLE_BITS-1:0]                pair_value1,
+    output logic                                                row_done,
+    output logic       [         BIT_ADDR_W-1:0]                row_end
 );
 
-  localparam int unsigned SCAN_WINDOW_W = 64;
+  localparam int unsigned SCAN_WINDOW_W = WINDOW_BITS;
+  localparam int unsigned EXTENDED_W = 2 * SCAN_WINDOW_W;
   localparam int unsigned FETCH_W = 3 * SCAN_WINDOW_W;
-  localparam int unsigned PAIR_LENGTH_W = 6;
-  localparam int unsigned SCAN_W = 2 * UNARY_MAX;
-  localparam int unsigned PAIR_W = $clog2(TILE_COLS / 2);
+  localparam int unsigned PAIR_LENGTH_W = $clog2(2 * (ESCAPE + SAMPLE_BITS) + 1);
+  localparam int unsigned SCAN_W = 2 * ESCAPE;
+  localparam int unsigned PAIR_W = $clog2(COLS / 2);
   localparam int unsigned UNARY_W = $clog2(SCAN_W + 1);
-  localparam int unsigned QUOTIENT_W = $clog2(UNARY_MAX + 1);
+  localparam int unsigned QUOTIENT_W = $clog2(ESCAPE + 1);
 
   logic                           active_q;
   logic       [       PAIR_W-1:0] pair_q;
@@ -57,17 +74,17 @@ module bdn_decompressor_parser
   logic                           last_pair;
   logic                           parse_fire;
   logic                           switch_tile;
-  logic       [     3*WORD_W-1:0] fetch_source;
+  logic       [  3*WORD_BITS-1:0] fetch_source;
   logic       [      FETCH_W-1:0] fetched;
   logic       [      FETCH_W-1:0] fetch_q;
   logic       [PAIR_LENGTH_W-1:0] fetch_length_q;
   logic       [SCAN_WINDOW_W-1:0] upper;
-  logic       [       WORD_W-1:0] extended;
+  logic       [   EXTENDED_W-1:0] extended;
 
-  assign depth_bits = depth10 ? K_W'(10) : K_W'(8);
-  assign k_start = depth10 ? K_W'(K_START_10) : K_W'(K_START_8);
-  assign k_limit = depth10 ? K_W'(K_MAX_10) : K_W'(K_MAX_8);
-  assign last_pair = (pair_q == PAIR_W'(TILE_COLS / 2 - 1));
+  assign depth_bits = depth10 ? K_W'(DEPTH_WIDE) : K_W'(DEPTH_NARROW);
+  assign k_start = depth10 ? K_W'(K_START_WIDE) : K_W'(K_START_NARROW);
+  assign k_limit = depth10 ? K_W'(K_MAX_WIDE) : K_W'(K_MAX_NARROW);
+  assign last_pair = (pair_q == PAIR_W'(COLS / 2 - 1));
   assign parse_fire = active_q && pair_ready && record_ready;
   assign switch_tile = tile_valid && (!active_q || (parse_fire && last_pair));
   assign tile_take = switch_tile;
@@ -75,9 +92,9 @@ module bdn_decompressor_parser
   // Record window
   assign fetch_next = switch_tile;
   assign fetch_addr = switch_tile ? tile_start : pointer_q;
-  assign parse_word = pointer_q[BIT_ADDR_W-1:7];
+  assign parse_word = pointer_q[BIT_ADDR_W-1:OFFSET_W];
   assign fetch_source = {fetch_words[2], fetch_words[1], fetch_words[0]};
-  assign fetched = FETCH_W'(fetch_source >> fetch_addr[6:0]);
+  assign fetched = FETCH_W'(fetch_source >> fetch_addr[OFFSET_W-1:0]);
 
   // The bits above the window come from last cycle's fetch, moved on by
   // last cycle's pair length, so the record shifter is off the loop
@@ -88,7 +105,7 @@ module bdn_decompressor_parser
   logic [SCAN_W:0] ones_below;
   logic [SCAN_W-1:0] first_zero;
   logic [SCAN_W-1:0] second_zero;
-  logic [SCAN_W:UNARY_MAX] run_below;
+  logic [SCAN_W:ESCAPE] run_below;
   logic first_escape;
 
   // Two prefix ANDs instead of a running count keep the scan log-deep. The
@@ -109,11 +126,11 @@ module bdn_decompressor_parser
     end
   end
 
-  for (genvar j = UNARY_MAX; j <= SCAN_W; j++) begin : g_run
-    assign run_below[j] = &window_q[j-1-:UNARY_MAX];
+  for (genvar j = ESCAPE; j <= SCAN_W; j++) begin : g_run
+    assign run_below[j] = &window_q[j-1-:ESCAPE];
   end
 
-  assign first_escape = ones_below[UNARY_MAX];
+  assign first_escape = ones_below[ESCAPE];
 
   // Pair length as one-hot unary length per remainder case
   logic [SCAN_W:0] step_short;
@@ -127,10 +144,10 @@ module bdn_decompressor_parser
     step_first_escape  = '0;
     for (int j = 2; j <= SCAN_W; j++) begin
       step_short[j] = !first_escape && second_zero[j-1];
-      if (j - 1 >= UNARY_MAX) step_short[j] = step_short[j] && !run_below[j-1];
+      if (j - 1 >= ESCAPE) step_short[j] = step_short[j] && !run_below[j-1];
     end
-    for (int j = UNARY_MAX + 1; j <= SCAN_W; j++) begin
-      step_second_escape[j] = first_zero[j-UNARY_MAX-1] && run_below[j];
+    for (int j = ESCAPE + 1; j <= SCAN_W; j++) begin
+      step_second_escape[j] = first_zero[j-ESCAPE-1] && run_below[j];
       step_first_escape[j]  = first_zero[j-1];
     end
     step_long = ones_below[SCAN_W];
@@ -140,8 +157,8 @@ module bdn_decompressor_parser
   logic [K_W:0] shift_short;
   logic [K_W:0] shift_mixed;
   logic [K_W:0] shift_long;
-  logic [WORD_W-1:0] extended_short;
-  logic [WORD_W-1:0] extended_mixed;
+  logic [EXTENDED_W-1:0] extended_short;
+  logic [EXTENDED_W-1:0] extended_mixed;
   logic [SCAN_W+SCAN_WINDOW_W-1:0] extended_long;
   logic [SCAN_WINDOW_W-1:0] rice_window;
   logic [UNARY_W-1:0] unary_length;
@@ -189,7 +206,9 @@ module bdn_decompressor_parser
                         step_long ? PAIR_LENGTH_W'(shift_long) : PAIR_LENGTH_W'(shift_mixed)) +
                        PAIR_LENGTH_W'(unary_length);
 
-  // Rice parameter from the low window bits
+  // Rice parameter from the low window bits. A quotient sum of 3 or more
+  // shows as fewer than two zeros in the first four bits, which needs an
+  // escape length of at least 3.
   logic [2:0] low_zeros;
   logic [K_W-1:0] k_next;
 
@@ -300,14 +319,14 @@ module bdn_decompressor_parser
   logic [      UNARY_W-1:0] unary0_length;
 
   always_comb begin
-    quotient0 = QUOTIENT_W'(UNARY_MAX);
-    for (int j = UNARY_MAX - 1; j >= 0; j--) begin
+    quotient0 = QUOTIENT_W'(ESCAPE);
+    for (int j = ESCAPE - 1; j >= 0; j--) begin
       if (first_zero[j]) quotient0 = QUOTIENT_W'(j);
     end
   end
 
-  assign unary0_length = first_escape ? UNARY_W'(UNARY_MAX) : UNARY_W'(quotient0) + 1'b1;
-  assign quotient1 = second_escape ? QUOTIENT_W'(UNARY_MAX) :
+  assign unary0_length = first_escape ? UNARY_W'(ESCAPE) : UNARY_W'(quotient0) + 1'b1;
+  assign quotient1 = second_escape ? QUOTIENT_W'(ESCAPE) :
                      QUOTIENT_W'(unary_length - unary0_length - 1'b1);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -331,36 +350,37 @@ module bdn_decompressor_parser
   end
 
   // Remainders and residual unmapping
-  logic [     SAMPLE_W-1:0] sample_mask;
+  logic [  SAMPLE_BITS-1:0] sample_mask;
   logic [SCAN_WINDOW_W-1:0] after_unary;
-  logic [     SAMPLE_W-1:0] after_first;
+  logic [  SAMPLE_BITS-1:0] after_first;
   logic [          K_W-1:0] width0;
   logic [          K_W-1:0] width1;
-  logic [     SAMPLE_W-1:0] remainder0;
-  logic [     SAMPLE_W-1:0] remainder1;
-  logic [     SAMPLE_W-1:0] mapped0;
-  logic [     SAMPLE_W-1:0] mapped1;
+  logic [  SAMPLE_BITS-1:0] remainder0;
+  logic [  SAMPLE_BITS-1:0] remainder1;
+  logic [  SAMPLE_BITS-1:0] mapped0;
+  logic [  SAMPLE_BITS-1:0] mapped1;
 
-  function automatic logic [SAMPLE_W-1:0] low_mask(input logic [K_W-1:0] width);
-    return SAMPLE_W'((1 << width) - 1);
+  function automatic logic [SAMPLE_BITS-1:0] low_mask(input logic [K_W-1:0] width);
+    return SAMPLE_BITS'((1 << width) - 1);
   endfunction
 
-  function automatic logic [SAMPLE_W-1:0] unmap(input logic [SAMPLE_W-1:0] mapped,
-                                                input logic [SAMPLE_W-1:0] mask);
-    return ((mapped >> 1) ^ {SAMPLE_W{mapped[0]}}) & mask;
+  function automatic logic [SAMPLE_BITS-1:0] unmap(input logic [SAMPLE_BITS-1:0] mapped,
+                                                   input logic [SAMPLE_BITS-1:0] mask);
+    return ((mapped >> 1) ^ {SAMPLE_BITS{mapped[0]}}) & mask;
   endfunction
 
-  assign sample_mask = depth_mask(depth10);
+  assign sample_mask = depth10 ? SAMPLE_BITS'((1 << DEPTH_WIDE) - 1)
+                              : SAMPLE_BITS'((1 << DEPTH_NARROW) - 1);
   assign width0 = first_escape_s2 ? depth_bits : k_s2;
   assign width1 = second_escape_s2 ? depth_bits : k_s2;
   assign after_unary = window_s2 >> unary_s2;
-  assign after_first = SAMPLE_W'(after_unary >> width0);
-  assign remainder0 = after_unary[SAMPLE_W-1:0] & low_mask(width0);
+  assign after_first = SAMPLE_BITS'(after_unary >> width0);
+  assign remainder0 = after_unary[SAMPLE_BITS-1:0] & low_mask(width0);
   assign remainder1 = after_first & low_mask(width1);
   assign mapped0 = first_escape_s2 ? remainder0 :
-                   (SAMPLE_W'(quotient0_s2) << k_s2 | remainder0) & sample_mask;
+                   (SAMPLE_BITS'(quotient0_s2) << k_s2 | remainder0) & sample_mask;
   assign mapped1 = second_escape_s2 ? remainder1 :
-                   (SAMPLE_W'(quotient1_s2) << k_s2 | remainder1) & sample_mask;
+                   (SAMPLE_BITS'(quotient1_s2) << k_s2 | remainder1) & sample_mask;
 
   assign pair_valid = pair_valid_s2 && pair_ready;
   assign pair_literal = literal_s2;
