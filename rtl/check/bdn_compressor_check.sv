@@ -8,6 +8,7 @@ module bdn_compressor_check
 (
     input logic                         clk,
     input logic                         rst_n,
+    input job_desc_t                    job_desc,
     input logic                         apt_cmp_valid,
     input tile_xfer_t                   apt_cmp_xfer,
     input logic                         cmp_apt_ready,
@@ -129,11 +130,182 @@ module bdn_compressor_check
   assert_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) cmp_job_idle |-> !cmp_wre_valid);
 
+  // Round trip. Every record is decoded here from the format rules alone, and
+  // the decoded tile must equal the tile that went in. Tiles leave in the
+  // order they came, and a reset drops the ones inside.
+  typedef logic [TILE_ROWS-1:0][TILE_COLS-1:0][SAMPLE_W-1:0] tile_samples_t;
+
+  typedef struct packed {
+    logic          invalidate;
+    logic          chroma;
+    logic          depth10;
+    tile_samples_t samples;
+  } tile_capture_t;
+
+  localparam int unsigned RECORD_BITS = MAX_WORDS * WORD_W;
+
+  function automatic int unsigned record_field(input logic [RECORD_BITS-1:0] bits,
+                                               input int unsigned start, input int unsigned width);
+    int unsigned value = 0;
+    for (int unsigned b = 0; b < width; b++) begin
+      if (start + b < RECORD_BITS && bits[start+b]) value = value | (1 << b);
+    end
+    return value;
+  endfunction
+
+  function automatic int unsigned predict(input int unsigned decoded[TILE_ROWS][TILE_COLS],
+                                          input int unsigned row, input int unsigned column,
+                                          input int unsigned distance, input int unsigned depth);
+    int unsigned left;
+    int unsigned above;
+    int unsigned corner;
+    int unsigned low;
+    int unsigned high;
+    if (row == 0) return (column < distance) ? (1 << (depth - 1)) : decoded[0][column-distance];
+    above = decoded[row-1][column];
+    if (column < distance) return above;
+    left   = decoded[row][column-distance];
+    corner = decoded[row-1][column-distance];
+    low    = (left < above) ? left : above;
+    high   = (left < above) ? above : left;
+    if (corner >= high) return low;
+    if (corner <= low) return high;
+    return left + above - corner;
+  endfunction
+
+  function automatic logic record_decodes_to(input logic [RECORD_BITS-1:0] bits,
+                                             input tile_header_t header, input tile_capture_t tile);
+    int unsigned decoded[TILE_ROWS][TILE_COLS];
+    int unsigned depth;
+    int unsigned modulus;
+    int unsigned distance;
+    int unsigned pointer;
+    int unsigned row_end;
+    int unsigned k;
+    int unsigned k_max;
+    int unsigned quotient[2];
+    int unsigned mapped[2];
+    int unsigned width;
+    int unsigned column;
+    int unsigned residual;
+
+    if (tile.invalidate) return header.mode == MODE_INVALID;
+    depth    = tile.depth10 ? 10 : 8;
+    modulus  = 1 << depth;
+    distance = tile.chroma ? 2 : 1;
+    k_max    = depth - 1;
+
+    unique case (header.mode)
+      MODE_CONSTANT: begin
+        for (int unsigned r = 0; r < TILE_ROWS; r++) begin
+          for (int unsigned c = 0; c < TILE_COLS; c++) begin
+            decoded[r][c] =
+                record_field(bits, PREFIX_W + ((tile.chroma && c[0]) ? depth : 0), depth);
+          end
+        end
+      end
+      MODE_RAW: begin
+        for (int unsigned r = 0; r < TILE_ROWS; r++) begin
+          for (int unsigned c = 0; c < TILE_COLS; c++) begin
+            decoded[r][c] = record_field(bits, PREFIX_W + (r * TILE_COLS + c) * depth, depth);
+          end
+        end
+      end
+      MODE_COMPRESSED: begin
+        pointer = PREFIX_W;
+        for (int unsigned r = 0; r < TILE_ROWS; r++) begin
+          row_end = pointer + record_field(bits, r * LENGTH_W, LENGTH_W);
+          k = tile.depth10 ? K_START_10 : K_START_8;
+          for (int unsigned pair = 0; pair < TILE_COLS / 2; pair++) begin
+            for (int unsigned v = 0; v < 2; v++) begin
+              quotient[v] = 0;
+              while (quotient[v] < UNARY_MAX && record_field(
+                  bits, pointer, 1
+              ) == 1) begin
+                quotient[v]++;
+                pointer++;
+              end
+              if (quotient[v] < UNARY_MAX) pointer++;
+            end
+            for (int unsigned v = 0; v < 2; v++) begin
+              width = (quotient[v] == UNARY_MAX) ? depth : k;
+              mapped[v] = record_field(bits, pointer, width);
+              if (quotient[v] < UNARY_MAX) mapped[v] = ((quotient[v] << k) | mapped[v]) % modulus;
+              pointer = pointer + width;
+            end
+            if (quotient[0] + quotient[1] == 0) k = (k == 0) ? 0 : k - 1;
+            else if (quotient[0] + quotient[1] >= K_UP_SUM) k = (k >= k_max) ? k_max : k + 1;
+            for (int unsigned v = 0; v < 2; v++) begin
+              column = 2 * pair + v;
+              residual = mapped[v][0] ? modulus - (mapped[v] + 1) / 2 : mapped[v] / 2;
+              decoded[r][column] = (predict(decoded, r, column, distance, depth) + residual) %
+                  modulus;
+            end
+          end
+          if (pointer != row_end) return 1'b0;
+        end
+      end
+      default: return 1'b0;
+    endcase
+
+    for (int unsigned r = 0; r < TILE_ROWS; r++) begin
+      for (int unsigned c = 0; c < TILE_COLS; c++) begin
+        if (decoded[r][c] != 32'(tile.samples[r][c])) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  tile_capture_t capture_q;
+  tile_capture_t tiles_q[$];
+  logic [MAX_WORDS-1:0][WORD_W-1:0] record_q;
+  logic roundtrip_check_q = 1'b0;
+  logic roundtrip_ok_q = 1'b0;
+
+  always @(posedge clk) begin
+    tile_capture_t captured;
+    logic [MAX_WORDS-1:0][WORD_W-1:0] record;
+    roundtrip_check_q <= 1'b0;
+    if (!rst_n) begin
+      tiles_q.delete();
+    end else begin
+      if (apt_cmp_valid && cmp_apt_ready) begin
+        captured = capture_q;
+        for (int i = 0; i < BEAT_SAMPLES; i++) begin
+          captured.samples[input_xfer_q[2:1]][{input_xfer_q[0], 4'(i)}] = apt_cmp_xfer.samples[i] &
+              depth_mask(job_desc.depth10);
+        end
+        captured.invalidate = apt_cmp_xfer.invalidate;
+        captured.chroma = apt_cmp_xfer.pos.plane;
+        captured.depth10 = job_desc.depth10;
+        capture_q <= captured;
+        if (apt_cmp_xfer.last) tiles_q.push_back(captured);
+      end
+      if (cmp_wre_valid && wre_cmp_ready) begin
+        record = record_q;
+        record[output_word_q] = cmp_wre_word.data;
+        record_q <= record;
+        if (cmp_wre_word.last) begin
+          roundtrip_check_q <= 1'b1;
+          if (tiles_q.size() == 0) begin
+            roundtrip_ok_q <= 1'b0;
+          end else begin
+            roundtrip_ok_q <= record_decodes_to(record, cmp_wre_word.header, tiles_q.pop_front());
+          end
+        end
+      end
+    end
+  end
+
+  assert_round_trip :
+  assert property (@(posedge clk) disable iff (!rst_n) roundtrip_check_q |-> roundtrip_ok_q);
+
 endmodule
 
 bind bdn_compressor bdn_compressor_check u_bdn_compressor_check (
     .clk          (clk),
     .rst_n        (rst_n),
+    .job_desc     (job_desc),
     .apt_cmp_valid(apt_cmp_valid),
     .apt_cmp_xfer (apt_cmp_xfer),
     .cmp_apt_ready(cmp_apt_ready),

@@ -7,25 +7,33 @@
 module bdn_decompressor_check
   import bdn_pkg::*;
 (
-    input logic          clk,
-    input logic          rst_n,
-    input job_desc_t     job_desc,
-    input logic          fch_dcp_valid,
-    input dispatch_t     fch_dcp_dispatch,
-    input logic          dcp_fch_ready,
-    input logic          rng_dcp_word_valid,
-    input load_word_t    rng_dcp_word,
-    input logic          fch_dcp_word_valid,
-    input load_word_t    fch_dcp_word,
-    input logic          dcp_fch_load_done,
-    input logic          dcp_fch_mark_valid,
-    input logic          dcp_job_fault_valid,
-    input fault_record_t dcp_job_fault,
-    input logic          job_dcp_fault_ready,
-    input logic          dcp_apt_valid,
-    input read_beat_t    dcp_apt_beat,
-    input logic          apt_dcp_ready,
-    input logic          dcp_job_idle
+    input logic                                                   clk,
+    input logic                                                   rst_n,
+    input job_desc_t                                              job_desc,
+    input logic                                                   fch_dcp_valid,
+    input dispatch_t                                              fch_dcp_dispatch,
+    input logic                                                   dcp_fch_ready,
+    input logic                                                   rng_dcp_word_valid,
+    input load_word_t                                             rng_dcp_word,
+    input logic                                                   fch_dcp_word_valid,
+    input load_word_t                                             fch_dcp_word,
+    input logic                                                   dcp_fch_load_done,
+    input logic                                                   dcp_fch_mark_valid,
+    input logic                                                   dcp_job_fault_valid,
+    input fault_record_t                                          dcp_job_fault,
+    input logic                                                   job_dcp_fault_ready,
+    input logic                                                   dcp_apt_valid,
+    input read_beat_t                                             dcp_apt_beat,
+    input logic                                                   apt_dcp_ready,
+    input logic                                                   dcp_job_idle,
+    // Parsers, residual queues and wavefront
+    input logic                                                   load_active_q,
+    input logic          [TILE_ROWS-1:0]                          tile_take,
+    input logic          [TILE_ROWS-1:0]                          residual_valid,
+    input logic          [TILE_ROWS-1:0]                          residual_pop,
+    input logic          [TILE_ROWS-1:0][$clog2(TILE_COLS/2)-1:0] lane_pair_index,
+    input logic          [TILE_ROWS-1:0]                          recon_slot_q,
+    input logic          [          1:0][                    2:0] slot_old_users_q
 );
 
   // A reset that is already low at time zero gives the simulator no edge to
@@ -114,6 +122,53 @@ module bdn_decompressor_check
   assert property (@(posedge clk) disable iff (!rst_n)
       dcp_job_idle |-> !dcp_apt_valid && !dcp_job_fault_valid && !dcp_fch_mark_valid && loads_open_q == '0)
   else $error("idle with work outstanding");
+
+  // Tile time. From the take of a tile's row 0 to the last pair of its last
+  // row, at most TILE_CYCLES_MAX cycles pass in which neither a record load
+  // nor the output holds the unit. One tile is timed at a time, and the tiles
+  // still ahead of it in the wavefront are counted down first. The bound is
+  // the one proved in dv/formal/decompressor_bound.
+  localparam int unsigned TILE_CYCLES_MAX = 40;
+  localparam int unsigned PAIRS = TILE_COLS / 2;
+
+  logic       tile_finish;
+  logic       output_hold;
+  logic       tile_held;
+  logic [3:0] tiles_open_q;
+  logic       timing_q;
+  logic [3:0] timing_ahead_q;
+  logic [7:0] timing_count_q;
+
+  assign tile_finish = residual_pop[TILE_ROWS-1] && lane_pair_index[TILE_ROWS-1] == $clog2(
+      PAIRS
+  )'(PAIRS - 1);
+  assign output_hold = residual_valid[0] && lane_pair_index[0] == '0 &&
+                       slot_old_users_q[recon_slot_q[0]] != '0;
+  assign tile_held = load_active_q || output_hold;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tiles_open_q   <= '0;
+      timing_q       <= 1'b0;
+      timing_ahead_q <= '0;
+      timing_count_q <= '0;
+    end else begin
+      tiles_open_q <= tiles_open_q + 4'(tile_take[0]) - 4'(tile_finish);
+      if (timing_q) begin
+        if (tile_finish && timing_ahead_q == '0) timing_q <= 1'b0;
+        if (tile_finish) timing_ahead_q <= timing_ahead_q - 1'b1;
+        if (!tile_held && timing_count_q != '1) timing_count_q <= timing_count_q + 1'b1;
+      end else if (tile_take[0]) begin
+        timing_q       <= 1'b1;
+        timing_ahead_q <= tiles_open_q - 4'(tile_finish);
+        timing_count_q <= '0;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      timing_q |-> timing_count_q <= 8'(TILE_CYCLES_MAX))
+  else $error("tile not reconstructed within %0d free cycles", TILE_CYCLES_MAX);
 
   // Reset
   assert property (@(posedge clk)

@@ -333,9 +333,93 @@ module bdn_codec_roundtrip_formal
     if (residual_pop[ROWS-1] && lane_pair_index[ROWS-1] == PAIR_W'(PAIRS - 1)) finished_q <= 1'b1;
   end
 
-  // Properties
+  // Encoder side per sample and per pair, for the steps of the proof below
+  localparam int unsigned CODE_W = 2 * (ESCAPE + BITS);
+  localparam int unsigned CODE_LENGTH_W = $clog2(CODE_W + 1);
+
+  logic [ROWS-1:0][COLS-1:0][BITS-1:0] residual_q;
+  logic [ROWS-1:0][PAIRS-1:0][K_W-1:0] code_k_q;
+  logic [ROWS-1:0][PAIRS-1:0][CODE_W-1:0] code_q;
+  logic [ROWS-1:0][PAIRS-1:0][CODE_LENGTH_W-1:0] code_length_q;
+  logic [ROWS-1:0][$clog2(COLS)-1:0] residual_index_q = '0;
+  logic [ROWS-1:0][PAIR_W-1:0] k_index_q = '0;
+  logic [ROWS-1:0][PAIR_W-1:0] code_index_q = '0;
+  logic [ROWS-1:0][PAIR_W-1:0] emit_index_q = '0;
+  logic [ROWS-1:0][PAIRS:0][BIT_ADDR_W-1:0] code_offset;
+
+  for (genvar r = 0; r < ROWS; r++) begin : g_trace
+    always_ff @(posedge clk) begin
+      if (g_encode[r].u_lane.valid_s2) begin
+        residual_q[r][residual_index_q[r]] <= g_encode[r].u_lane.residual & mask;
+        residual_index_q[r] <= residual_index_q[r] + 1'b1;
+      end
+      if (g_encode[r].u_lane.pair_fire) begin
+        code_k_q[r][k_index_q[r]] <= g_encode[r].u_lane.rice_k;
+        k_index_q[r] <= k_index_q[r] + 1'b1;
+      end
+      if (g_encode[r].u_lane.valid_s5) begin
+        code_q[r][code_index_q[r]] <= g_encode[r].u_lane.code_s5;
+        code_length_q[r][code_index_q[r]] <= g_encode[r].u_lane.code_length_s5;
+        code_index_q[r] <= code_index_q[r] + 1'b1;
+      end
+      if (pair_valid[r]) emit_index_q[r] <= emit_index_q[r] + 1'b1;
+    end
+
+    always_comb begin
+      code_offset[r][0] = '0;
+      for (int i = 0; i < PAIRS; i++) begin
+        code_offset[r][i+1] = code_offset[r][i] + BIT_ADDR_W'(code_length_q[r][i]);
+      end
+    end
+
+    // The parser stands on the start of each code with the lane's k
+    always_comb begin
+      if (rst_n && g_parse[r].u_parser.active_q) begin
+        assert (g_parse[r].u_parser.pointer_q
+                == row_start[r] + code_offset[r][g_parse[r].u_parser.pair_q]);
+        assert (g_parse[r].u_parser.k_q == code_k_q[r][g_parse[r].u_parser.pair_q]);
+        assert (g_parse[r].u_parser.window_q
+                == WINDOW_BITS'(record >> g_parse[r].u_parser.pointer_q));
+      end
+    end
+  end
+
+  function automatic logic [CODE_W-1:0] code_at(input logic [RECORD_BITS-1:0] bits,
+                                                input logic [BIT_ADDR_W-1:0] start,
+                                                input logic [CODE_LENGTH_W-1:0] length);
+    return CODE_W'(bits >> start) & ~({CODE_W{1'b1}} << length);
+  endfunction
+
+  // Properties. The steps from the lane's codes to the decoded samples are
+  // asserted one by one, so that each later check can lean on the earlier
+  // ones, which the solver assumes once they have passed.
   always_comb begin
     if (rst_n) begin
+      for (int r = 0; r < ROWS; r++) begin
+        // The lane's length is the sum of its pair codes
+        if (lane_done[r]) assert (BIT_ADDR_W'(lane_length[r]) == code_offset[r][PAIRS]);
+
+        // The buffer holds the codes back to back, and so does the record
+        if (record_built_q) begin
+          for (int i = 0; i < PAIRS; i++) begin
+            assert (code_at(RECORD_BITS'(substream_q[r]), code_offset[r][i], code_length_q[r][i])
+                    == code_q[r][i]);
+            assert (code_at(record, row_start[r] + code_offset[r][i], code_length_q[r][i])
+                    == code_q[r][i]);
+          end
+        end
+
+        // Residuals out of the parser and samples out of the wavefront
+        if (pair_valid[r]) begin
+          assert (pair_data[r][BITS-1:0] == residual_q[r][2*emit_index_q[r]]);
+          assert (pair_data[r][2*BITS-1:BITS] == residual_q[r][2*emit_index_q[r]+1]);
+        end
+        if (residual_pop[r]) begin
+          assert (lane_pair[r][0] == tile_q[r][2*lane_pair_index[r]]);
+          assert (lane_pair[r][1] == tile_q[r][2*lane_pair_index[r]+1]);
+        end
+      end
+
       // Decoded tile equals the input
       if (finished_q) assert (decoded_q == tile_q);
 

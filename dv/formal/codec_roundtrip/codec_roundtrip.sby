@@ -9,7 +9,7 @@ cover: mode cover
 cover: depth 30
 
 [engines]
-bmc: smtbmc yices
+bmc: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
