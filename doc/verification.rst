@@ -79,8 +79,11 @@ feature behind them is not built:
   random corruptions of four or more bits.
 * Abort with 32 reads outstanding and a write retry pending, and an abort
   during a job switch.
-* The round trip proof on a 4x2 tile of 4-bit samples, which needs the codec
-  units parameterized in depth and width.
+* The round trip proof through the record assembler and the record load
+  (prefix, CRC, raw and constant records), which needs both parameterized in
+  tile size, and the same proof for tiles back to back with stalls.
+* A full proof of the decompressor's tile time with record load and output
+  holds, and at the 32x4 tile size.
 
 Formal
 ------
@@ -88,3 +91,34 @@ Formal
 ``make formal`` runs the SymbiYosys proofs in ``dv/formal``. ``make model``
 runs the two Murphi models of the read protocol and the lookup pipeline. Their
 results are in the README.
+
+The codec lanes and the lane parser take the tile width, the sample depths,
+the Rice constants and their word widths as parameters, and the defaults give
+the block. The round-trip harness in ``dv/formal/codec_roundtrip`` builds them
+at a 4x2 tile with these values:
+
+==========================  =============
+Parameter                   Proof value
+==========================  =============
+Columns, rows               4, 2
+Sample depths               3 and 4 bits
+Escape length               4
+Start value of ``k``        1 at both depths
+Largest ``k``               ``d - 1``
+Lane buffer word            16 bits
+Parser word, window         32, 16 bits
+==========================  =============
+
+The proof is split into steps that the solver takes one at a time, because
+it assumes an assertion once it has passed: the lane's length is the sum of
+its pair codes, the record holds the codes back to back, each parser stands on
+the start of each code with the lane's ``k``, each residual out of a parser is
+the compressor's residual, and each reconstructed pair is the input pair.
+
+The same two properties run in every unit run as concurrent assertions. The
+compressor's checker decodes every record from the rules of
+``doc/format.rst``, with a decoder of its own, and compares the result with
+the tile that went in (``assert_round_trip``). The decompressor's checker
+times one tile at a time from the take of its row 0, or from the last cycle in
+which a record load or the output held the unit, to the last pair of its last
+row, and fails past 40 cycles.

@@ -11,7 +11,8 @@ export TMPDIR=/tmp
 
 # Proof folder, sby task and what a pass means. The bounded proofs (bmc-N)
 # hold for the first N cycles after reset only, and a cover task passes when
-# every cover statement of its harness is reached.
+# every cover statement of its harness is reached. The round trip's bmc-26
+# takes in the whole of its one tile, which is decoded by cycle 19.
 proofs=(
   "ring_alloc luma bmc-8"
   "ring_alloc chroma bmc-8"
@@ -22,6 +23,10 @@ proofs=(
   "header_mgr cover cover"
   "decompressor_parser prove full"
   "decompressor_parser cover cover"
+  "codec_roundtrip bmc bmc-26"
+  "codec_roundtrip cover cover"
+  "decompressor_bound free full"
+  "decompressor_bound cover cover"
 )
 
 failed=0

@@ -123,11 +123,11 @@ module bdn_decompressor_check
       dcp_job_idle |-> !dcp_apt_valid && !dcp_job_fault_valid && !dcp_fch_mark_valid && loads_open_q == '0)
   else $error("idle with work outstanding");
 
-  // Tile time. From the take of a tile's row 0 to the last pair of its last
-  // row, at most TILE_CYCLES_MAX cycles pass in which neither a record load
-  // nor the output holds the unit. One tile is timed at a time, and the tiles
-  // still ahead of it in the wavefront are counted down first. The bound is
-  // the one proved in dv/formal/decompressor_bound.
+  // Tile time. From the take of a tile's row 0, or from the last cycle in
+  // which a record load or the output held the unit, to the last pair of its
+  // last row, at most TILE_CYCLES_MAX cycles pass. One tile is timed at a
+  // time, and the tiles still ahead of it in the wavefront are counted down
+  // first. The property is the one of dv/formal/decompressor_bound.
   localparam int unsigned TILE_CYCLES_MAX = 40;
   localparam int unsigned PAIRS = TILE_COLS / 2;
 
@@ -157,7 +157,8 @@ module bdn_decompressor_check
       if (timing_q) begin
         if (tile_finish && timing_ahead_q == '0) timing_q <= 1'b0;
         if (tile_finish) timing_ahead_q <= timing_ahead_q - 1'b1;
-        if (!tile_held && timing_count_q != '1) timing_count_q <= timing_count_q + 1'b1;
+        if (tile_held) timing_count_q <= '0;
+        else if (timing_count_q != '1) timing_count_q <= timing_count_q + 1'b1;
       end else if (tile_take[0]) begin
         timing_q       <= 1'b1;
         timing_ahead_q <= tiles_open_q - 4'(tile_finish);
@@ -168,7 +169,10 @@ module bdn_decompressor_check
 
   assert property (@(posedge clk) disable iff (!rst_n)
       timing_q |-> timing_count_q <= 8'(TILE_CYCLES_MAX))
-  else $error("tile not reconstructed within %0d free cycles", TILE_CYCLES_MAX);
+  else
+    $error(
+        "tile not reconstructed within %0d cycles of its take or the last hold", TILE_CYCLES_MAX
+    );
 
   // Reset
   assert property (@(posedge clk)

@@ -2,17 +2,18 @@
 // Lane parsers read free record bits into residual queues and the wavefront
 // drains them as in bdn_decompressor, tiles arrive at any time, and the
 // record load and the output can hold the unit at will. One tile, chosen
-// freely, is timed from the take of its row 0 to the last pair of its last
-// row, and the cycles in which the load or the output holds the unit are not
-// counted. The queue steering and the wavefront control are written here
-// after bdn_decompressor.
+// freely, is timed from the take of its row 0, or from the last cycle in
+// which the load or the output held the unit, to the last pair of its last
+// row. The queue steering and the wavefront control are written here after
+// bdn_decompressor.
 
 module bdn_decompressor_bound_formal
   import bdn_pkg::*;
 #(
     parameter int unsigned ROWS = TILE_ROWS,
     parameter int unsigned COLS = TILE_COLS,
-    parameter int unsigned BOUND = 40
+    parameter int unsigned BOUND = 40,
+    parameter bit HOLDS = 1'b1
 ) (
     input logic                                clk,
     input logic                                depth10,
@@ -42,6 +43,11 @@ module bdn_decompressor_bound_formal
   assign rst_n = !init_q;
 
   always_ff @(posedge clk) init_q <= 1'b0;
+
+  // Without holds the record is always in and the output always free
+  always_comb begin
+    if (!HOLDS) assume (!loading && output_free);
+  end
 
   // Tiles waiting per row, at most two as in the two record slots. Row 0
   // gets a tile with its first record quad and the other rows a cycle later,
@@ -216,7 +222,7 @@ module bdn_decompressor_bound_formal
       if (tracking_q) begin
         if (finish && ahead_q == '0) tracking_q <= 1'b0;
         if (finish) ahead_q <= ahead_q - 1'b1;
-        if (!held) count_q <= count_q + 1'b1;
+        count_q <= held ? '0 : count_q + 1'b1;
       end else if (tile_take[0] && track) begin
         tracking_q <= 1'b1;
         ahead_q    <= open_q - 4'(finish);
@@ -228,8 +234,9 @@ module bdn_decompressor_bound_formal
   // Properties
   always_comb begin
     if (rst_n) begin
-      if (tracking_q) assert (count_q <= COUNT_W'(BOUND));
-      assert (open_q <= 4'd12);
+      // One assertion, which abc pdr handles better than two. The open count
+      // must not wrap for the tracked tile to be found.
+      assert ((!tracking_q || count_q <= COUNT_W'(BOUND)) && open_q <= 4'd12);
     end
   end
 

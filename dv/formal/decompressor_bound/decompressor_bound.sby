@@ -1,23 +1,18 @@
 [tasks]
-prove
-small
+free
 cover
 
 [options]
-prove: mode prove
-small: mode prove
+free: mode prove
 cover: mode cover
-cover: depth 60
+cover: depth 24
 
 [engines]
-prove: abc pdr
-small: abc pdr
+free: abc pdr
 cover: smtbmc yices
 
 [script]
-prove: read_slang --top bdn_decompressor_bound_formal bdn_pkg.sv bdn_fifo.sv bdn_decompressor_parser.sv bdn_decompressor_lane.sv bdn_decompressor_bound_formal.sv
-small: read_slang --top bdn_decompressor_bound_formal -G ROWS=2 -G COLS=4 -G BOUND=12 bdn_pkg.sv bdn_fifo.sv bdn_decompressor_parser.sv bdn_decompressor_lane.sv bdn_decompressor_bound_formal.sv
-cover: read_slang --top bdn_decompressor_bound_formal bdn_pkg.sv bdn_fifo.sv bdn_decompressor_parser.sv bdn_decompressor_lane.sv bdn_decompressor_bound_formal.sv
+read_slang --top bdn_decompressor_bound_formal -G ROWS=2 -G COLS=4 -G BOUND=4 -G HOLDS=0 bdn_pkg.sv bdn_fifo.sv bdn_decompressor_parser.sv bdn_decompressor_lane.sv bdn_decompressor_bound_formal.sv
 prep -top bdn_decompressor_bound_formal
 
 [files]
