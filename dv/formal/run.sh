@@ -26,6 +26,7 @@ proofs=(
   "codec_roundtrip bmc bmc-26"
   "codec_roundtrip cover cover"
   "decompressor_bound free full"
+  "decompressor_bound held bmc-20"
   "decompressor_bound cover cover"
 )
 
