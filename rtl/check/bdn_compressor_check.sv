@@ -8,7 +8,10 @@ module bdn_compressor_check
 (
     input logic                         clk,
     input logic                         rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the depth matters here
     input job_desc_t                    job_desc,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                         apt_cmp_valid,
     input tile_xfer_t                   apt_cmp_xfer,
     input logic                         cmp_apt_ready,
@@ -174,7 +177,7 @@ module bdn_compressor_check
   endfunction
 
   function automatic logic record_decodes_to(input logic [RECORD_BITS-1:0] bits,
-                                             input tile_header_t header, input tile_capture_t tile);
+                                             input tile_mode_e mode, input tile_capture_t tile);
     int unsigned decoded[TILE_ROWS][TILE_COLS];
     int unsigned depth;
     int unsigned modulus;
@@ -189,13 +192,13 @@ module bdn_compressor_check
     int unsigned column;
     int unsigned residual;
 
-    if (tile.invalidate) return header.mode == MODE_INVALID;
+    if (tile.invalidate) return mode == MODE_INVALID;
     depth    = tile.depth10 ? 10 : 8;
     modulus  = 1 << depth;
     distance = tile.chroma ? 2 : 1;
     k_max    = depth - 1;
 
-    unique case (header.mode)
+    unique case (mode)
       MODE_CONSTANT: begin
         for (int unsigned r = 0; r < TILE_ROWS; r++) begin
           for (int unsigned c = 0; c < TILE_COLS; c++) begin
@@ -259,8 +262,8 @@ module bdn_compressor_check
   tile_capture_t capture_q;
   tile_capture_t tiles_q[$];
   logic [MAX_WORDS-1:0][WORD_W-1:0] record_q;
-  logic roundtrip_check_q = 1'b0;
-  logic roundtrip_ok_q = 1'b0;
+  logic roundtrip_check_q;
+  logic roundtrip_ok_q;
 
   always @(posedge clk) begin
     tile_capture_t captured;
@@ -268,6 +271,7 @@ module bdn_compressor_check
     roundtrip_check_q <= 1'b0;
     if (!rst_n) begin
       tiles_q.delete();
+      roundtrip_ok_q <= 1'b0;
     end else begin
       if (apt_cmp_valid && cmp_apt_ready) begin
         captured = capture_q;
@@ -290,7 +294,8 @@ module bdn_compressor_check
           if (tiles_q.size() == 0) begin
             roundtrip_ok_q <= 1'b0;
           end else begin
-            roundtrip_ok_q <= record_decodes_to(record, cmp_wre_word.header, tiles_q.pop_front());
+            roundtrip_ok_q <=
+                record_decodes_to(record, cmp_wre_word.header.mode, tiles_q.pop_front());
           end
         end
       end

@@ -1,7 +1,10 @@
 // Round-trip harness: compressor lanes, lane parsers and reconstruction lanes
 // on one symbolic tile. The lanes scan the tile from reset, their substreams
 // are packed back to back into a record, the parsers read it and the
-// wavefront rebuilds the tile, which must equal the input. The scan control,
+// wavefront rebuilds the tile, which must equal the input. With STALLS set,
+// the record load and the output hold the parsers and the wavefront at will
+// for up to STALLS cycles in all, as they can in bdn_decompressor. The scan
+// control,
 // the record packing, the residual queues and the wavefront steering are
 // written here after bdn_compressor and bdn_decompressor, so they are not
 // the units' own.
@@ -21,12 +24,16 @@ module bdn_codec_roundtrip_formal
     parameter int unsigned ESCAPE = 4,
     parameter int unsigned LANE_WORD_BITS = 16,
     parameter int unsigned PARSE_WORD_BITS = 32,
-    parameter int unsigned WINDOW_BITS = 16
+    parameter int unsigned WINDOW_BITS = 16,
+    parameter int unsigned RESIDUAL_DEPTH = 4,
+    parameter int unsigned STALLS = 0
 ) (
     input logic                                clk,
     input logic [ROWS-1:0][COLS-1:0][BITS-1:0] tile_in,
     input logic                                chroma_in,
-    input logic                                depth10_in
+    input logic                                depth10_in,
+    input logic [ROWS-1:0]                     record_hold,
+    input logic                                output_hold
 );
 
   localparam int unsigned PAIRS = COLS / 2;
@@ -39,12 +46,11 @@ module bdn_codec_roundtrip_formal
   localparam int unsigned BIT_ADDR_W = $clog2(RECORD_BITS + 3 * PARSE_WORD_BITS);
   localparam int unsigned OFFSET_W = $clog2(PARSE_WORD_BITS);
   localparam int unsigned RESIDUAL_W = 2 + 2 * BITS;
-  localparam int unsigned RESIDUAL_DEPTH = 4;
   localparam int unsigned RESIDUAL_COUNT_W = $clog2(RESIDUAL_DEPTH + 1);
   localparam int unsigned CYCLE_W = 7;
   // Scan, lane pipeline, buffer read, parse and wavefront all end well before
   // this cycle, which the depth of the proof must pass
-  localparam int unsigned FINISH_BY = 24;
+  localparam int unsigned FINISH_BY = 24 + STALLS;
 
   // Reset in the first cycle only, the tile and its kind taken there
   logic init_q = 1'b1;
@@ -169,6 +175,22 @@ module bdn_codec_roundtrip_formal
     end
   end
 
+  // Stalls, STALLS cycles at most
+  logic [ROWS-1:0] stall_record;
+  logic stall_output;
+  logic [$clog2(STALLS+2)-1:0] stalls_q = '0;
+
+  assign stall_record = (STALLS != 0) ? record_hold : '0;
+  assign stall_output = (STALLS != 0) && output_hold;
+
+  always_ff @(posedge clk) begin
+    if (|stall_record || stall_output) stalls_q <= stalls_q + 1'b1;
+  end
+
+  always_comb begin
+    assume (stalls_q <= $clog2(STALLS + 2)'(STALLS));
+  end
+
   // Parsers
   logic [ROWS-1:0] pending_q = '1;
   logic [ROWS-1:0] tile_take;
@@ -237,7 +259,7 @@ module bdn_codec_roundtrip_formal
         .fetch_next    (fetch_next),
         .fetch_words   (fetch_words[r]),
         .parse_word    (parse_word),
-        .record_ready  (1'b1),
+        .record_ready  (!stall_record[r]),
         .pair_ready    (pair_ready[r]),
         .pair_valid    (pair_valid[r]),
         .pair_literal  (pair_data[r][RESIDUAL_W-1]),
@@ -276,7 +298,10 @@ module bdn_codec_roundtrip_formal
   logic [ROWS-1:0][1:0][BITS-1:0] above_q;
   logic [ROWS-1:0][1:0][BITS-1:0] above_left_q;
 
-  assign lane_active = {wave_q, residual_valid[0]};
+  // The output holds lane 0 only at a tile's first pair
+  assign lane_active = {
+    wave_q, residual_valid[0] && !(stall_output && lane_pair_index[0] == '0)
+  };
   assign step = &(~wave_q | residual_valid[ROWS-1:1]);
   assign residual_pop = step ? lane_active : '0;
 
@@ -434,13 +459,17 @@ module bdn_codec_roundtrip_formal
     end
   end
 
-  // Reachability of an escape in either value of a pair and of both planes
+  // Reachability of both planes, an escape in either value of a pair, and
+  // a parser held by its queue and by the record load
   always_comb begin
     if (rst_n) begin
       cover (finished_q && chroma_q);
       cover (finished_q && !chroma_q && depth10_q);
       cover (g_encode[0].u_lane.pair_fire && g_encode[0].u_lane.pair_escape == 2'b01);
       cover (g_encode[ROWS-1].u_lane.pair_fire && g_encode[ROWS-1].u_lane.pair_escape == 2'b10);
+      cover (g_parse[0].u_parser.pair_valid_s2 && !pair_ready[0]);
+      cover (g_parse[ROWS-1].u_parser.active_q && g_parse[ROWS-1].u_parser.pair_q != '0
+             && stall_record[ROWS-1]);
     end
   end
 

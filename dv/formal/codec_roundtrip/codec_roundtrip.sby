@@ -1,19 +1,25 @@
 [tasks]
 bmc
+stall
 cover
 
 [options]
 bmc: mode bmc
 bmc: depth 26
+stall: mode bmc
+stall: depth 32
 cover: mode cover
 cover: depth 30
 
 [engines]
 bmc: smtbmc bitwuzla
+stall: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang --top bdn_codec_roundtrip_formal bdn_pkg.sv bdn_ram_1r1w.sv bdn_fifo.sv bdn_compressor_lane.sv bdn_decompressor_parser.sv bdn_decompressor_lane.sv bdn_codec_roundtrip_formal.sv
+bmc: read_slang --top bdn_codec_roundtrip_formal bdn_pkg.sv bdn_ram_1r1w.sv bdn_fifo.sv bdn_compressor_lane.sv bdn_decompressor_parser.sv bdn_decompressor_lane.sv bdn_codec_roundtrip_formal.sv
+cover: read_slang --top bdn_codec_roundtrip_formal -G STALLS=6 -G RESIDUAL_DEPTH=2 bdn_pkg.sv bdn_ram_1r1w.sv bdn_fifo.sv bdn_compressor_lane.sv bdn_decompressor_parser.sv bdn_decompressor_lane.sv bdn_codec_roundtrip_formal.sv
+stall: read_slang --top bdn_codec_roundtrip_formal -G STALLS=6 -G RESIDUAL_DEPTH=2 bdn_pkg.sv bdn_ram_1r1w.sv bdn_fifo.sv bdn_compressor_lane.sv bdn_decompressor_parser.sv bdn_decompressor_lane.sv bdn_codec_roundtrip_formal.sv
 prep -top bdn_codec_roundtrip_formal
 
 [files]
