@@ -12,7 +12,8 @@ export TMPDIR=/tmp
 # Proof folder, sby task and what a pass means. The bounded proofs (bmc-N)
 # hold for the first N cycles after reset only, and a cover task passes when
 # every cover statement of its harness is reached. The round trip's bmc-26
-# takes in the whole of its one tile, which is decoded by cycle 19.
+# takes in the whole of its one tile, which is decoded by cycle 19, and
+# bmc-28 the same tile with up to two stall cycles.
 proofs=(
   "ring_alloc luma bmc-8"
   "ring_alloc chroma bmc-8"
@@ -24,6 +25,7 @@ proofs=(
   "decompressor_parser prove full"
   "decompressor_parser cover cover"
   "codec_roundtrip bmc bmc-26"
+  "codec_roundtrip stall bmc-28"
   "codec_roundtrip cover cover"
   "decompressor_bound free full"
   "decompressor_bound held bmc-20"

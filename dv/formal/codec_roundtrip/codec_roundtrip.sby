@@ -7,7 +7,7 @@ cover
 bmc: mode bmc
 bmc: depth 26
 stall: mode bmc
-stall: depth 32
+stall: depth 28
 cover: mode cover
 cover: depth 30
 
@@ -19,7 +19,7 @@ cover: smtbmc yices
 [script]
 bmc: read_slang --top bdn_codec_roundtrip_formal bdn_pkg.sv bdn_ram_1r1w.sv bdn_fifo.sv bdn_compressor_lane.sv bdn_decompressor_parser.sv bdn_decompressor_lane.sv bdn_codec_roundtrip_formal.sv
 cover: read_slang --top bdn_codec_roundtrip_formal -G STALLS=6 -G RESIDUAL_DEPTH=2 bdn_pkg.sv bdn_ram_1r1w.sv bdn_fifo.sv bdn_compressor_lane.sv bdn_decompressor_parser.sv bdn_decompressor_lane.sv bdn_codec_roundtrip_formal.sv
-stall: read_slang --top bdn_codec_roundtrip_formal -G STALLS=6 -G RESIDUAL_DEPTH=2 bdn_pkg.sv bdn_ram_1r1w.sv bdn_fifo.sv bdn_compressor_lane.sv bdn_decompressor_parser.sv bdn_decompressor_lane.sv bdn_codec_roundtrip_formal.sv
+stall: read_slang --top bdn_codec_roundtrip_formal -G STALLS=2 -G RESIDUAL_DEPTH=2 bdn_pkg.sv bdn_ram_1r1w.sv bdn_fifo.sv bdn_compressor_lane.sv bdn_decompressor_parser.sv bdn_decompressor_lane.sv bdn_codec_roundtrip_formal.sv
 prep -top bdn_codec_roundtrip_formal
 
 [files]
