@@ -4,9 +4,8 @@
 // wavefront rebuilds the tile, which must equal the input. With STALLS set,
 // the record load and the output hold the parsers and the wavefront at will
 // for up to STALLS cycles in all, as they can in bdn_decompressor. The scan
-// control,
-// the record packing, the residual queues and the wavefront steering are
-// written here after bdn_compressor and bdn_decompressor, so they are not
+// control, the record packing, the residual queues and the wavefront steering
+// are written here after bdn_compressor and bdn_decompressor, so they are not
 // the units' own.
 
 module bdn_codec_roundtrip_formal
