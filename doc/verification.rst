@@ -98,9 +98,9 @@ the Rice constants and their word widths as parameters, and the defaults give
 the block. The round-trip harness in ``dv/formal/codec_roundtrip`` builds them
 at a 4x2 tile with these values:
 
-==========================  =============
+==========================  ==================
 Parameter                   Proof value
-==========================  =============
+==========================  ==================
 Columns, rows               4, 2
 Sample depths               3 and 4 bits
 Escape length               4
@@ -108,7 +108,7 @@ Start value of ``k``        1 at both depths
 Largest ``k``               ``d - 1``
 Lane buffer word            16 bits
 Parser word, window         32, 16 bits
-==========================  =============
+==========================  ==================
 
 The proof is split into steps that the solver takes one at a time, because
 it assumes an assertion once it has passed: the lane's length is the sum of
