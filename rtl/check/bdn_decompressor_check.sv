@@ -1,4 +1,4 @@
-// Handshake, beat count and fault-record properties of bdn_decompressor
+// Handshake, beat count, fault-record and tile time properties of bdn_decompressor
 
 /* verilator lint_off UNUSEDSIGNAL */
 // Bound to every port, only some fields matter here
