@@ -80,8 +80,8 @@ feature behind them is not built:
 * Abort with 32 reads outstanding and a write retry pending, and an abort
   during a job switch.
 * The round trip proof through the record assembler and the record load
-  (prefix, CRC, raw and constant records), which needs both parameterized in
-  tile size, and the same proof for tiles back to back and with more than two
+  (mode choice, prefix, CRC, raw and constant records as the assembler builds
+  them), which needs both parameterized in tile size, and the same proof for tiles back to back and with more than two
   stall cycles.
 * A full proof of the decompressor's tile time with record load and output
   holds, and at the 32x4 tile size.

@@ -26,6 +26,8 @@ proofs=(
   "decompressor_parser cover cover"
   "codec_roundtrip bmc bmc-26"
   "codec_roundtrip stall bmc-28"
+  "codec_roundtrip raw bmc-26"
+  "codec_roundtrip constant bmc-26"
   "codec_roundtrip cover cover"
   "decompressor_bound free full"
   "decompressor_bound held bmc-20"

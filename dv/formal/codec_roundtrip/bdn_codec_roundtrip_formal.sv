@@ -3,7 +3,9 @@
 // are packed back to back into a record, the parsers read it and the
 // wavefront rebuilds the tile, which must equal the input. With STALLS set,
 // the record load and the output hold the parsers and the wavefront at will
-// for up to STALLS cycles in all, as they can in bdn_decompressor. The scan
+// for up to STALLS cycles in all, as they can in bdn_decompressor. A raw or
+// constant RECORD_MODE lays the tile out here as the assembler would, and
+// only the decode side is then the RTL's. The scan
 // control, the record packing, the residual queues and the wavefront steering
 // are written here after bdn_compressor and bdn_decompressor, so they are not
 // the units' own.
@@ -25,7 +27,8 @@ module bdn_codec_roundtrip_formal
     parameter int unsigned PARSE_WORD_BITS = 32,
     parameter int unsigned WINDOW_BITS = 16,
     parameter int unsigned RESIDUAL_DEPTH = 4,
-    parameter int unsigned STALLS = 0
+    parameter int unsigned STALLS = 0,
+    parameter int unsigned RECORD_MODE = MODE_COMPRESSED
 ) (
     input logic                                clk,
     input logic [ROWS-1:0][COLS-1:0][BITS-1:0] tile_in,
@@ -35,6 +38,7 @@ module bdn_codec_roundtrip_formal
     input logic                                output_hold
 );
 
+  localparam tile_mode_e RECORD_KIND = tile_mode_e'(RECORD_MODE);
   localparam int unsigned PAIRS = COLS / 2;
   localparam int unsigned PAIR_W = $clog2(PAIRS);
   localparam int unsigned ROW_BITS_MAX = COLS * (ESCAPE + BITS);
@@ -160,6 +164,10 @@ module bdn_codec_roundtrip_formal
   // lane, so the row is cut to its length.
   logic [RECORD_BITS-1:0] record;
   logic [ROWS-1:0][BIT_ADDR_W-1:0] row_start;
+  logic [ROWS-1:0][BIT_ADDR_W-1:0] row_length;
+  logic [BIT_ADDR_W-1:0] depth;
+
+  assign depth = depth10_q ? BIT_ADDR_W'(DEPTH_WIDE) : BIT_ADDR_W'(DEPTH_NARROW);
 
   always_comb begin
     logic [BIT_ADDR_W-1:0] offset;
@@ -168,9 +176,33 @@ module bdn_codec_roundtrip_formal
     for (int r = 0; r < ROWS; r++) begin
       logic [RECORD_BITS-1:0] row_bits;
       row_start[r] = offset;
-      row_bits = RECORD_BITS'(substream_q[r]) & ~({RECORD_BITS{1'b1}} << length_q[r]);
-      record = record | (row_bits << offset);
-      offset = offset + BIT_ADDR_W'(length_q[r]);
+      unique case (RECORD_KIND)
+        MODE_RAW: begin
+          row_length[r] = BIT_ADDR_W'(COLS) * depth;
+          for (int c = 0; c < COLS; c++) begin
+            record = record | (RECORD_BITS'(tile_q[r][c]) << (offset + BIT_ADDR_W'(c) * depth));
+          end
+        end
+        MODE_CONSTANT: begin
+          row_length[r] = '0;
+          record = RECORD_BITS'(tile_q[0][0]) | (RECORD_BITS'(tile_q[0][chroma_q]) << depth);
+        end
+        default: begin
+          row_length[r] = BIT_ADDR_W'(length_q[r]);
+          row_bits = RECORD_BITS'(substream_q[r]) & ~({RECORD_BITS{1'b1}} << length_q[r]);
+          record = record | (row_bits << offset);
+        end
+      endcase
+      offset = offset + row_length[r];
+    end
+  end
+
+  // A constant record is only written for a tile of one value per component
+  always_comb begin
+    if (rst_n && RECORD_KIND == MODE_CONSTANT) begin
+      for (int r = 0; r < ROWS; r++) begin
+        for (int c = 0; c < COLS; c++) assume (tile_q[r][c] == tile_q[0][chroma_q && c[0]]);
+      end
     end
   end
 
@@ -250,8 +282,8 @@ module bdn_codec_roundtrip_formal
         .depth10       (depth10_q),
         .tile_valid    (record_built_q && pending_q[r]),
         .tile_start    (row_start[r]),
-        .tile_mode     (MODE_COMPRESSED),
-        .tile_duplicate(1'b0),
+        .tile_mode     (RECORD_KIND),
+        .tile_duplicate(RECORD_KIND == MODE_CONSTANT && !chroma_q),
         .tile_chroma   (chroma_q),
         .tile_take     (tile_take[r]),
         .fetch_addr    (fetch_addr[r]),
@@ -399,9 +431,11 @@ module bdn_codec_roundtrip_formal
     // The parser stands on the start of each code with the lane's k
     always_comb begin
       if (rst_n && g_parse[r].u_parser.active_q) begin
-        assert (g_parse[r].u_parser.pointer_q
-                == row_start[r] + code_offset[r][g_parse[r].u_parser.pair_q]);
-        assert (g_parse[r].u_parser.k_q == code_k_q[r][g_parse[r].u_parser.pair_q]);
+        if (RECORD_KIND == MODE_COMPRESSED) begin
+          assert (g_parse[r].u_parser.pointer_q
+                  == row_start[r] + code_offset[r][g_parse[r].u_parser.pair_q]);
+          assert (g_parse[r].u_parser.k_q == code_k_q[r][g_parse[r].u_parser.pair_q]);
+        end
         assert (g_parse[r].u_parser.window_q
                 == WINDOW_BITS'(record >> g_parse[r].u_parser.pointer_q));
       end
@@ -424,7 +458,7 @@ module bdn_codec_roundtrip_formal
         if (lane_done[r]) assert (BIT_ADDR_W'(lane_length[r]) == code_offset[r][PAIRS]);
 
         // The buffer holds the codes back to back, and so does the record
-        if (record_built_q) begin
+        if (record_built_q && RECORD_KIND == MODE_COMPRESSED) begin
           for (int i = 0; i < PAIRS; i++) begin
             assert (code_at(RECORD_BITS'(substream_q[r]), code_offset[r][i], code_length_q[r][i])
                     == code_q[r][i]);
@@ -434,9 +468,13 @@ module bdn_codec_roundtrip_formal
         end
 
         // Residuals out of the parser and samples out of the wavefront
-        if (pair_valid[r]) begin
+        if (pair_valid[r] && RECORD_KIND == MODE_COMPRESSED) begin
           assert (pair_data[r][BITS-1:0] == residual_q[r][2*emit_index_q[r]]);
           assert (pair_data[r][2*BITS-1:BITS] == residual_q[r][2*emit_index_q[r]+1]);
+        end
+        if (pair_valid[r] && RECORD_KIND != MODE_COMPRESSED) begin
+          assert (pair_data[r][BITS-1:0] == tile_q[r][2*emit_index_q[r]]);
+          assert (pair_data[r][2*BITS-1:BITS] == tile_q[r][2*emit_index_q[r]+1]);
         end
         if (residual_pop[r]) begin
           assert (lane_pair[r][0] == tile_q[r][2*lane_pair_index[r]]);
@@ -449,7 +487,7 @@ module bdn_codec_roundtrip_formal
 
       // Each parser consumes exactly the bits its lane wrote
       for (int r = 0; r < ROWS; r++) begin
-        if (row_done[r]) assert (row_end[r] == row_start[r] + BIT_ADDR_W'(length_q[r]));
+        if (row_done[r]) assert (row_end[r] == row_start[r] + row_length[r]);
       end
 
       // Every sample is written once, and the tile is done in time
