@@ -27,11 +27,14 @@ module bdn_ram_sp #(
     end
   end
 
-  // Test hook for the testbench's fault injection, behavioral model only
+  // Fault injection hook for the testbench. It is hidden from Yosys, which
+  // would otherwise turn the array into flops.
+`ifdef VERILATOR
   function automatic void test_flip(input logic [ADDR_W-1:0] address,
                                     input logic [$clog2(WIDTH)-1:0] bit_index);
     memory_q[address][bit_index] = ~memory_q[address][bit_index];
   endfunction
+`endif
 
 `else
 
