@@ -32,6 +32,7 @@ rtl/units/bdn_decompressor_lane.sv
 rtl/units/bdn_decompressor_output.sv
 rtl/units/bdn_decompressor.sv
 rtl/units/bdn_job_bitmap.sv
+rtl/units/bdn_fault_filter.sv
 rtl/units/bdn_fault_log.sv
 rtl/units/bdn_job_regs.sv
 rtl/units/bdn_job_ctrl.sv

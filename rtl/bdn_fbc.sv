@@ -182,6 +182,7 @@ module bdn_fbc
   fault_record_t apt_job_fault;
   logic job_apt_fault_ready;
   logic apt_job_illegal_read;
+  logic apt_job_refused_write;
   logic wre_job_fault_valid;
   fault_record_t wre_job_fault;
   logic job_wre_fault_ready;
@@ -201,6 +202,10 @@ module bdn_fbc
   logic hdr_job_idle;
   logic fch_job_idle;
   logic [DECOMPRESSORS-1:0] dcp_job_idle;
+  fetch_event_t fch_job_event;
+  write_event_t wre_job_event;
+
+  assign fch_job_event = '0;
 
   bdn_reset_sync u_reset_sync (
       .clk      (clk),
@@ -254,8 +259,11 @@ module bdn_fbc
       .dcp_job_fault        (dcp_job_fault),
       .job_dcp_fault_ready  (job_dcp_fault_ready),
       .apt_job_illegal_read (apt_job_illegal_read),
+      .apt_job_refused_write(apt_job_refused_write),
       .rng_job_ecc_corrected(rng_job_ecc_corrected),
-      .fch_job_stale        (fch_job_stale)
+      .fch_job_stale        (fch_job_stale),
+      .fch_job_event        (fch_job_event),
+      .wre_job_event        (wre_job_event)
   );
 
   bdn_aperture u_aperture (
@@ -311,6 +319,7 @@ module bdn_fbc
       .apt_job_fault       (apt_job_fault),
       .job_apt_fault_ready (job_apt_fault_ready),
       .apt_job_illegal_read(apt_job_illegal_read),
+      .apt_job_refused_write(apt_job_refused_write),
       .apt_job_idle        (apt_job_idle)
   );
 
@@ -361,6 +370,7 @@ module bdn_fbc
       .m_axi_bready       (m_axi_bready),
       .wre_job_fault_valid(wre_job_fault_valid),
       .wre_job_fault      (wre_job_fault),
+      .wre_job_event      (wre_job_event),
       .job_wre_fault_ready(job_wre_fault_ready),
       .wre_job_idle       (wre_job_idle)
   );

@@ -29,7 +29,12 @@ module bdn_job_ctrl_check
     input logic                          bitmap_sweeping,
     input logic      [             15:0] bitmap_count,
     input logic      [             17:0] bitmap_total,
-    input logic                          bitmap_full
+    input logic                          bitmap_full,
+    input logic                          filter_sweeping,
+    input logic                          log_pop,
+    input logic                          log_passed,
+    input logic                          log_pushed,
+    input logic                          log_dropped
 );
 
   // A reset that is already low at time zero gives the simulator no edge to
@@ -99,6 +104,21 @@ module bdn_job_ctrl_check
   a_grant_valid :
   assert property (@(posedge clk) disable iff (!rst_n) (fault_ready & ~fault_valid) == '0);
 
+  // Filter cleared with the bitmap, records held meanwhile
+  a_filter_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) bitmap_sweeping |-> filter_sweeping);
+  a_sweep_no_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) filter_sweeping |-> fault_ready == '0);
+
+  // Only passed records reach the log or its overflow count
+  a_log_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   log_passed == (log_pushed || log_dropped) && !(log_pushed && log_dropped));
+
+  // A pop makes room in the same cycle
+  a_pop_makes_room :
+  assert property (@(posedge clk) disable iff (!rst_n) log_passed && log_pop |-> log_pushed);
+
 endmodule
 
 bind bdn_job_ctrl bdn_job_ctrl_check u_job_ctrl_check (
@@ -125,5 +145,10 @@ bind bdn_job_ctrl bdn_job_ctrl_check u_job_ctrl_check (
     .bitmap_sweeping(bitmap_sweeping),
     .bitmap_count   (u_bitmap.count_q),
     .bitmap_total   (u_bitmap.total_q),
-    .bitmap_full    (bitmap_full)
+    .bitmap_full    (bitmap_full),
+    .filter_sweeping(u_fault_log.filter_sweeping),
+    .log_pop        (log_pop),
+    .log_passed     (log_passed),
+    .log_pushed     (log_pushed),
+    .log_dropped    (log_dropped)
 );

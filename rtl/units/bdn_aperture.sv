@@ -59,6 +59,7 @@ module bdn_aperture
     output fault_record_t                     apt_job_fault,
     input  logic                              job_apt_fault_ready,
     output logic                              apt_job_illegal_read,
+    output logic                              apt_job_refused_write,
     output logic                              apt_job_idle
 );
 
@@ -66,6 +67,7 @@ module bdn_aperture
 
   logic write_idle;
   logic read_idle;
+  logic refused_write_q;
 
   // Job state per burst
   logic write_own;
@@ -153,5 +155,13 @@ module bdn_aperture
   );
 
   assign apt_job_idle = write_idle && read_idle;
+
+  // Write answered with SLVERR
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) refused_write_q <= 1'b0;
+    else refused_write_q <= s_axi_bvalid && s_axi_bready && (s_axi_bresp == AXI_RESP_SLVERR);
+  end
+
+  assign apt_job_refused_write = refused_write_q;
 
 endmodule

@@ -5,7 +5,8 @@
 // address bit 25, so accesses of the next frame wait and late repeats of a
 // finished frame are refused. Abort stops new work and ends once every unit
 // is idle. Faults from all units are merged into one log that software pops
-// through FAULT_LOG.
+// through FAULT_LOG, after a filter that keeps the first reference fault of
+// each tile in the job.
 
 module bdn_job_ctrl
   import bdn_pkg::*;
@@ -58,8 +59,11 @@ module bdn_job_ctrl
     input  fault_record_t [DECOMPRESSORS-1:0] dcp_job_fault,
     output logic          [DECOMPRESSORS-1:0] job_dcp_fault_ready,
     input  logic                              apt_job_illegal_read,
+    input  logic                              apt_job_refused_write,
     input  logic                              rng_job_ecc_corrected,
-    input  logic                              fch_job_stale
+    input  logic                              fch_job_stale,
+    input  fetch_event_t                      fch_job_event,
+    input  write_event_t                      wre_job_event
 );
 
   localparam int unsigned FAULT_SOURCES = 4 + DECOMPRESSORS;
@@ -96,6 +100,8 @@ module bdn_job_ctrl
   logic log_pop;
   logic log_valid;
   fault_record_t log_head;
+  logic log_passed;
+  fault_cause_e log_passed_cause;
   logic log_pushed;
   logic log_dropped;
 
@@ -205,16 +211,19 @@ module bdn_job_ctrl
   bdn_fault_log #(
       .SOURCES(FAULT_SOURCES)
   ) u_fault_log (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .source_valid(fault_valid),
-      .source_fault(fault_record),
-      .source_ready(fault_ready),
-      .log_pop     (log_pop),
-      .log_valid   (log_valid),
-      .log_head    (log_head),
-      .log_pushed  (log_pushed),
-      .log_dropped (log_dropped)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .log_clear       (start_now),
+      .source_valid    (fault_valid),
+      .source_fault    (fault_record),
+      .source_ready    (fault_ready),
+      .log_pop         (log_pop),
+      .log_valid       (log_valid),
+      .log_head        (log_head),
+      .log_passed      (log_passed),
+      .log_passed_cause(log_passed_cause),
+      .log_pushed      (log_pushed),
+      .log_dropped     (log_dropped)
   );
 
   bdn_job_regs u_regs (
@@ -248,6 +257,11 @@ module bdn_job_ctrl
       .count_ecc_corrected(rng_job_ecc_corrected),
       .count_stale        (fch_job_stale),
       .count_illegal_read (apt_job_illegal_read),
+      .count_refused_write(apt_job_refused_write),
+      .count_fault        (log_passed),
+      .count_fault_cause  (log_passed_cause),
+      .fetch_event        (fch_job_event),
+      .write_event        (wre_job_event),
       .log_valid          (log_valid),
       .log_head           (log_head),
       .log_pop            (log_pop)

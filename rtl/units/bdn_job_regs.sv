@@ -38,6 +38,14 @@ module bdn_job_regs
     input  logic                             count_ecc_corrected,
     input  logic                             count_stale,
     input  logic                             count_illegal_read,
+    input  logic                             count_refused_write,
+    input  logic                             count_fault,
+    input  fault_cause_e                     count_fault_cause,
+    input  fetch_event_t                     fetch_event,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // No register counts header line writes
+    input  write_event_t                     write_event,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                             log_valid,
     input  fault_record_t                    log_head,
     output logic                             log_pop
@@ -59,6 +67,17 @@ module bdn_job_regs
   localparam logic [INDEX_W-1:0] REG_ECC_CORRECTED = 10'h008;
   localparam logic [INDEX_W-1:0] REG_STALE_COUNT = 10'h009;
   localparam logic [INDEX_W-1:0] REG_ILLEGAL_READS = 10'h00A;
+  localparam logic [INDEX_W-1:0] REG_REFUSED_WRITES = 10'h00B;
+  localparam logic [INDEX_W-1:0] REG_SECTORS_WRITTEN = 10'h050;
+  localparam logic [INDEX_W-1:0] REG_SECTORS_READ = 10'h051;
+  localparam logic [INDEX_W-1:0] REG_RECORD_READS = 10'h052;
+  localparam logic [INDEX_W-1:0] REG_HEADER_READS = 10'h053;
+  localparam logic [INDEX_W-1:0] REG_TILES_HIT = 10'h054;
+  localparam logic [INDEX_W-1:0] REG_TILES_MERGED = 10'h055;
+  localparam logic [INDEX_W-1:0] REG_TILES_MISSED = 10'h056;
+  localparam logic [INDEX_W-1:0] REG_TILES_FAULTED = 10'h057;
+  localparam logic [5:0] FAULT_COUNT_PAGE = 6'h04;
+  localparam int unsigned CAUSES = 12;
   localparam logic [5:0] SHADOW_PAGE = 6'h01;
   localparam logic [5:0] ACTIVE_PAGE = 6'h03;
   localparam logic [3:0] DESC_HOLE = 4'h7;
@@ -179,6 +198,23 @@ module bdn_job_regs
   logic ecc_pulse_q;
   logic stale_pulse_q;
   logic illegal_pulse_q;
+  logic [APB_DATA_W-1:0] refused_count_q;
+  logic refused_pulse_q;
+  logic [CAUSES:1][APB_DATA_W-1:0] fault_count_q;
+  logic fault_pulse_q;
+  fault_cause_e fault_cause_q;
+  logic fault_count_hit;
+  fetch_event_t fetch_event_q;
+  logic record_write_q;
+  logic [SECTORS_W-1:0] written_sectors_q;
+  logic [APB_DATA_W-1:0] sectors_written_q;
+  logic [APB_DATA_W-1:0] sectors_read_q;
+  logic [APB_DATA_W-1:0] record_reads_q;
+  logic [APB_DATA_W-1:0] header_reads_q;
+  logic [APB_DATA_W-1:0] tiles_hit_q;
+  logic [APB_DATA_W-1:0] tiles_merged_q;
+  logic [APB_DATA_W-1:0] tiles_missed_q;
+  logic [APB_DATA_W-1:0] tiles_faulted_q;
   logic write_fire;
 
   // Decode
@@ -186,6 +222,8 @@ module bdn_job_regs
   assign desc_index = index[3:0];
   assign shadow_hit = (index[INDEX_W-1:4] == SHADOW_PAGE) && (desc_index != DESC_HOLE);
   assign active_hit = (index[INDEX_W-1:4] == ACTIVE_PAGE) && (desc_index != DESC_HOLE);
+  assign fault_count_hit = (index[INDEX_W-1:4] == FAULT_COUNT_PAGE) && (desc_index != 4'h0) &&
+      (desc_index <= 4'(CAUSES));
   // An access that started while the block was in reset is decoded again
   // once it is out, before PREADY lets it complete
   assign setup = psel && (!penable || !ready_q);
@@ -220,12 +258,23 @@ module bdn_job_regs
       REG_ECC_CORRECTED: read_word = ecc_count_q;
       REG_STALE_COUNT: read_word = stale_count_q;
       REG_ILLEGAL_READS: read_word = illegal_count_q;
+      REG_REFUSED_WRITES: read_word = refused_count_q;
+      REG_SECTORS_WRITTEN: read_word = sectors_written_q;
+      REG_SECTORS_READ: read_word = sectors_read_q;
+      REG_RECORD_READS: read_word = record_reads_q;
+      REG_HEADER_READS: read_word = header_reads_q;
+      REG_TILES_HIT: read_word = tiles_hit_q;
+      REG_TILES_MERGED: read_word = tiles_merged_q;
+      REG_TILES_MISSED: read_word = tiles_missed_q;
+      REG_TILES_FAULTED: read_word = tiles_faulted_q;
       default: begin
         if (shadow_hit) begin
           read_word = desc_word(shadow_q, shadow_parity_q, desc_index);
           writable  = 1'b1;
         end else if (active_hit) begin
           read_word = desc_word(active_desc, active_parity, desc_index);
+        end else if (fault_count_hit) begin
+          read_word = fault_count_q[desc_index];
         end else begin
           readable = 1'b0;
         end
@@ -319,6 +368,51 @@ module bdn_job_regs
       if (ecc_pulse_q) ecc_count_q <= ecc_count_q + 1'b1;
       if (stale_pulse_q) stale_count_q <= stale_count_q + 1'b1;
       if (illegal_pulse_q) illegal_count_q <= illegal_count_q + 1'b1;
+    end
+  end
+
+  // Traffic and fault counters, fed from flopped events
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refused_pulse_q <= 1'b0;
+      fault_pulse_q <= 1'b0;
+      fault_cause_q <= CAUSE_NONE;
+      fetch_event_q <= '0;
+      record_write_q <= 1'b0;
+      written_sectors_q <= '0;
+      refused_count_q <= '0;
+      fault_count_q <= '0;
+      sectors_written_q <= '0;
+      sectors_read_q <= '0;
+      record_reads_q <= '0;
+      header_reads_q <= '0;
+      tiles_hit_q <= '0;
+      tiles_merged_q <= '0;
+      tiles_missed_q <= '0;
+      tiles_faulted_q <= '0;
+    end else begin
+      refused_pulse_q <= count_refused_write;
+      fault_pulse_q   <= count_fault;
+      if (count_fault) fault_cause_q <= count_fault_cause;
+      fetch_event_q  <= fetch_event;
+      record_write_q <= write_event.record_write;
+      if (write_event.record_write) written_sectors_q <= write_event.record_sectors;
+      if (refused_pulse_q) refused_count_q <= refused_count_q + 1'b1;
+      for (int cause = 1; cause <= CAUSES; cause++) begin
+        if (fault_pulse_q && fault_cause_q == fault_cause_e'(cause)) begin
+          fault_count_q[cause] <= fault_count_q[cause] + 1'b1;
+        end
+      end
+      if (record_write_q) sectors_written_q <= sectors_written_q + APB_DATA_W'(written_sectors_q);
+      if (fetch_event_q.record_read) begin
+        sectors_read_q <= sectors_read_q + APB_DATA_W'(fetch_event_q.record_sectors);
+        record_reads_q <= record_reads_q + 1'b1;
+      end
+      if (fetch_event_q.header_read) header_reads_q <= header_reads_q + 1'b1;
+      if (fetch_event_q.tile_hit) tiles_hit_q <= tiles_hit_q + 1'b1;
+      if (fetch_event_q.tile_merged) tiles_merged_q <= tiles_merged_q + 1'b1;
+      if (fetch_event_q.tile_missed) tiles_missed_q <= tiles_missed_q + 1'b1;
+      if (fetch_event_q.tile_faulted) tiles_faulted_q <= tiles_faulted_q + 1'b1;
     end
   end
 

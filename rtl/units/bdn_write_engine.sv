@@ -47,6 +47,7 @@ module bdn_write_engine
     output logic                            wre_job_fault_valid,
     output fault_record_t                   wre_job_fault,
     input  logic                            job_wre_fault_ready,
+    output write_event_t                    wre_job_event,
     output logic                            wre_job_idle
 );
 
@@ -157,6 +158,7 @@ module bdn_write_engine
   logic [DRAM_ID_W-1:0] aw_id_q;
   logic [DRAM_ADDR_W-1:0] aw_addr_q;
   logic [WORD_INDEX_W-1:0] aw_last_beat_q;
+  write_event_t event_q;
   logic pick_is_line;
   logic [RECORD_W-1:0] pick_entry;
   logic [LINE_SLOT_W-1:0] pick_line;
@@ -478,6 +480,19 @@ module bdn_write_engine
       end
     end
   end
+
+  // Traffic counter events, one per AW handshake
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_q <= '0;
+    end else begin
+      event_q.record_write <= aw_fire && (aw_index_q < WRITE_W'(ENTRIES));
+      event_q.header_write <= aw_fire && (aw_index_q >= WRITE_W'(ENTRIES));
+      if (aw_fire) event_q.record_sectors <= aw_last_beat_q[WORD_INDEX_W-1:1] + 1'b1;
+    end
+  end
+
+  assign wre_job_event = event_q;
 
   assign m_axi_awid    = aw_id_q;
   assign m_axi_awaddr  = aw_addr_q;

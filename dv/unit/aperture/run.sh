@@ -16,6 +16,7 @@ verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   "$root/rtl/units/bdn_aperture_read.sv" \
   "$root/rtl/units/bdn_aperture.sv" \
   "$root/rtl/units/bdn_job_bitmap.sv" \
+  "$root/rtl/units/bdn_fault_filter.sv" \
   "$root/rtl/units/bdn_fault_log.sv" \
   "$root/rtl/units/bdn_job_regs.sv" \
   "$root/rtl/units/bdn_job_ctrl.sv" \
