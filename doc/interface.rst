@@ -214,10 +214,13 @@ written-tile bitmap at job start, and drops any later record of a tile whose
 bit is set, whatever its cause, so the first cause found for a tile is the one
 logged. A header row read that fails therefore logs each tile of the row in
 the frame once, and repeated reads of a faulted tile outside the windows add
-no records. Faults on the write side (causes 9 to 12) are logged per event,
-as the write path section describes. Records of different tiles may reach the
-log in any order. The two records of one failed write reach it in the order
-the write engine sees the errors.
+no records. A record dropped by this rule is not counted in any register
+and raises no interrupt. The bits are cleared in the same 768 cycles as the
+bitmap, and the units' fault records wait until that sweep has ended. Faults
+on the write side (causes 9 to 12) are logged per event, as the write path
+section describes. Records of different tiles may reach the log in any order.
+The two records of one failed write reach it in the order the write engine
+sees the errors.
 
 DRAM layout
 -----------

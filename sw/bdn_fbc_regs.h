@@ -14,6 +14,7 @@
 #define BDN_ECC_CORRECTED      0x020u
 #define BDN_STALE_COUNT        0x024u
 #define BDN_ILLEGAL_READS      0x028u
+#define BDN_REFUSED_WRITES     0x02Cu
 
 /* Shadow descriptor */
 #define BDN_FORMAT             0x040u
@@ -35,6 +36,19 @@
 /* Read-only copy of the active job's descriptor */
 #define BDN_ACTIVE_OFFSET      0x080u
 #define BDN_ACTIVE(reg)        ((reg) + BDN_ACTIVE_OFFSET)
+
+/* Fault records per cause, after the once-per-tile filter */
+#define BDN_FAULT_COUNT(cause) (0x100u + 4u * (cause))
+
+/* Traffic counters */
+#define BDN_SECTORS_WRITTEN    0x140u
+#define BDN_SECTORS_READ       0x144u
+#define BDN_RECORD_READS       0x148u
+#define BDN_HEADER_READS       0x14Cu
+#define BDN_TILES_HIT          0x150u
+#define BDN_TILES_MERGED       0x154u
+#define BDN_TILES_MISSED       0x158u
+#define BDN_TILES_FAULTED      0x15Cu
 
 #define BDN_ID_VALUE           0xBDF00001u
 

@@ -95,6 +95,9 @@ module tb_apt_job;
   logic other_idle;
   logic ecc_pulse;
   logic stale_pulse;
+  logic apt_job_refused_write;
+  fetch_event_t fch_event;
+  write_event_t wre_event;
 
   localparam int unsigned PARITY_BIT = 25;
 
@@ -146,64 +149,68 @@ module tb_apt_job;
       .dcp_job_fault        (dcp_job_fault),
       .job_dcp_fault_ready  (job_dcp_fault_ready),
       .apt_job_illegal_read (apt_job_illegal_read),
+      .apt_job_refused_write(apt_job_refused_write),
       .rng_job_ecc_corrected(ecc_pulse),
-      .fch_job_stale        (stale_pulse)
+      .fch_job_stale        (stale_pulse),
+      .fch_job_event        (fch_event),
+      .wre_job_event        (wre_event)
   );
 
   bdn_aperture u_aperture (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .s_axi_awid          (awid),
-      .s_axi_awaddr        (awaddr),
-      .s_axi_awlen         (awlen),
-      .s_axi_awsize        (awsize),
-      .s_axi_awburst       (awburst),
-      .s_axi_awvalid       (awvalid),
-      .s_axi_awready       (awready),
-      .s_axi_wdata         (wdata),
-      .s_axi_wstrb         (wstrb),
-      .s_axi_wlast         (wlast),
-      .s_axi_wvalid        (wvalid),
-      .s_axi_wready        (wready),
-      .s_axi_bid           (bid),
-      .s_axi_bresp         (bresp),
-      .s_axi_bvalid        (bvalid),
-      .s_axi_bready        (bready),
-      .s_axi_arid          (arid),
-      .s_axi_araddr        (araddr),
-      .s_axi_arlen         (arlen),
-      .s_axi_arsize        (arsize),
-      .s_axi_arburst       (arburst),
-      .s_axi_arvalid       (arvalid),
-      .s_axi_arready       (arready),
-      .s_axi_rid           (rid),
-      .s_axi_rdata         (rdata),
-      .s_axi_rresp         (rresp),
-      .s_axi_rlast         (rlast),
-      .s_axi_rvalid        (rvalid),
-      .s_axi_rready        (rready),
-      .job_desc            (job_desc),
-      .job_apt_accept      (job_apt_accept),
-      .job_apt_hold        (job_apt_hold),
-      .job_apt_parity      (job_apt_parity),
-      .apt_cmp_valid       (apt_cmp_valid),
-      .apt_cmp_xfer        (apt_cmp_xfer),
-      .cmp_apt_ready       (cmp_apt_ready),
-      .apt_job_tile_valid  (apt_job_tile_valid),
-      .apt_job_tile_pos    (apt_job_tile_pos),
-      .apt_fch_valid       (apt_fch_valid),
-      .apt_fch_pos         (apt_fch_pos),
-      .fch_apt_ready       (fch_apt_ready),
-      .fch_apt_route_valid (fch_apt_route_valid),
-      .fch_apt_route_dcp   (fch_apt_route_dcp),
-      .dcp_apt_valid       (dcp_apt_valid),
-      .dcp_apt_beat        (dcp_apt_beat),
-      .apt_dcp_ready       (apt_dcp_ready),
-      .apt_job_fault_valid (apt_job_fault_valid),
-      .apt_job_fault       (apt_job_fault),
-      .job_apt_fault_ready (job_apt_fault_ready),
-      .apt_job_illegal_read(apt_job_illegal_read),
-      .apt_job_idle        (apt_job_idle)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .s_axi_awid           (awid),
+      .s_axi_awaddr         (awaddr),
+      .s_axi_awlen          (awlen),
+      .s_axi_awsize         (awsize),
+      .s_axi_awburst        (awburst),
+      .s_axi_awvalid        (awvalid),
+      .s_axi_awready        (awready),
+      .s_axi_wdata          (wdata),
+      .s_axi_wstrb          (wstrb),
+      .s_axi_wlast          (wlast),
+      .s_axi_wvalid         (wvalid),
+      .s_axi_wready         (wready),
+      .s_axi_bid            (bid),
+      .s_axi_bresp          (bresp),
+      .s_axi_bvalid         (bvalid),
+      .s_axi_bready         (bready),
+      .s_axi_arid           (arid),
+      .s_axi_araddr         (araddr),
+      .s_axi_arlen          (arlen),
+      .s_axi_arsize         (arsize),
+      .s_axi_arburst        (arburst),
+      .s_axi_arvalid        (arvalid),
+      .s_axi_arready        (arready),
+      .s_axi_rid            (rid),
+      .s_axi_rdata          (rdata),
+      .s_axi_rresp          (rresp),
+      .s_axi_rlast          (rlast),
+      .s_axi_rvalid         (rvalid),
+      .s_axi_rready         (rready),
+      .job_desc             (job_desc),
+      .job_apt_accept       (job_apt_accept),
+      .job_apt_hold         (job_apt_hold),
+      .job_apt_parity       (job_apt_parity),
+      .apt_cmp_valid        (apt_cmp_valid),
+      .apt_cmp_xfer         (apt_cmp_xfer),
+      .cmp_apt_ready        (cmp_apt_ready),
+      .apt_job_tile_valid   (apt_job_tile_valid),
+      .apt_job_tile_pos     (apt_job_tile_pos),
+      .apt_fch_valid        (apt_fch_valid),
+      .apt_fch_pos          (apt_fch_pos),
+      .fch_apt_ready        (fch_apt_ready),
+      .fch_apt_route_valid  (fch_apt_route_valid),
+      .fch_apt_route_dcp    (fch_apt_route_dcp),
+      .dcp_apt_valid        (dcp_apt_valid),
+      .dcp_apt_beat         (dcp_apt_beat),
+      .apt_dcp_ready        (apt_dcp_ready),
+      .apt_job_fault_valid  (apt_job_fault_valid),
+      .apt_job_fault        (apt_job_fault),
+      .job_apt_fault_ready  (job_apt_fault_ready),
+      .apt_job_illegal_read (apt_job_illegal_read),
+      .apt_job_refused_write(apt_job_refused_write),
+      .apt_job_idle         (apt_job_idle)
   );
 
   task automatic fail(input string message);
@@ -1168,6 +1175,419 @@ module tb_apt_job;
     cmp_tiles.delete();
   endtask
 
+  // Reference of the fault counters: the first reference fault of a tile in
+  // a job passes, write-side faults always pass, in handshake order
+  bit model_tile_seen[int];
+  int unsigned model_fault_count[13];
+  int unsigned model_refused = 0;
+  int unsigned model_sectors_written = 0;
+  int unsigned model_sectors_read = 0;
+  int unsigned model_record_reads = 0;
+  int unsigned model_header_reads = 0;
+  int unsigned model_tiles[4];
+
+  function automatic bit model_pass(input fault_record_t record);
+    int key = int'(record.pos);
+    bit reference = (record.cause >= CAUSE_CRC) && (record.cause <= CAUSE_HEADER_READ);
+    if (reference && model_tile_seen.exists(key)) return 1'b0;
+    if (reference) model_tile_seen[key] = 1'b1;
+    model_fault_count[record.cause]++;
+    return 1'b1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (job_start) model_tile_seen.delete();
+      if (apt_job_fault_valid && job_apt_fault_ready) void'(model_pass(apt_job_fault));
+      if (wre_job_fault_valid && job_wre_fault_ready) void'(model_pass(wre_job_fault));
+      if (hdr_job_fault_valid && job_hdr_fault_ready) void'(model_pass(hdr_job_fault));
+      if (fch_job_fault_valid && job_fch_fault_ready) void'(model_pass(fch_job_fault));
+      for (int d = 0; d < DECOMPRESSORS; d++) begin
+        if (dcp_job_fault_valid[d] && job_dcp_fault_ready[d]) void'(model_pass(dcp_job_fault[d]));
+      end
+      if (bvalid && bready && bresp == AXI_RESP_SLVERR) model_refused++;
+    end
+  end
+
+  task automatic check_counters();
+    settle(8);
+    for (int cause = 1; cause <= 12; cause++) begin
+      apb_expect(12'('h100 + 4 * cause), model_fault_count[cause]);
+    end
+    apb_expect(12'h02C, model_refused);
+    apb_expect(12'h140, model_sectors_written);
+    apb_expect(12'h144, model_sectors_read);
+    apb_expect(12'h148, model_record_reads);
+    apb_expect(12'h14C, model_header_reads);
+    for (int kind = 0; kind < 4; kind++) apb_expect(12'('h150 + 4 * kind), model_tiles[kind]);
+  endtask
+
+  // Fault sources driven by the bench: 1 write engine, 2 header manager,
+  // 3 fetch engine, 4 and up the decompressors
+  task automatic drive_source(input int source, input logic valid, input fault_record_t record);
+    case (source)
+      1: begin
+        wre_job_fault_valid = valid;
+        wre_job_fault = record;
+      end
+      2: begin
+        hdr_job_fault_valid = valid;
+        hdr_job_fault = record;
+      end
+      3: begin
+        fch_job_fault_valid = valid;
+        fch_job_fault = record;
+      end
+      default: begin
+        dcp_job_fault_valid[source-4] = valid;
+        dcp_job_fault[source-4] = record;
+      end
+    endcase
+  endtask
+
+  function automatic logic source_ready(input int source);
+    case (source)
+      1: return job_wre_fault_ready;
+      2: return job_hdr_fault_ready;
+      3: return job_fch_fault_ready;
+      default: return job_dcp_fault_ready[source-4];
+    endcase
+  endfunction
+
+  // Records back to back on one source, each held until taken
+  task automatic offer(input int source, input fault_record_t records[$]);
+    @(negedge clk);
+    foreach (records[n]) begin
+      int waited = 0;
+      drive_source(source, 1'b1, records[n]);
+      do begin
+        @(posedge clk);
+        waited++;
+      end while (!source_ready(
+          source
+      ) && waited < 2000);
+      if (waited >= 2000) fail($sformatf("source %0d never taken", source));
+      @(negedge clk);
+    end
+    drive_source(source, 1'b0, '0);
+  endtask
+
+  function automatic fault_record_t fault(input logic plane, input int row, input int col,
+                                          input fault_cause_e cause, input logic [7:0] tag);
+    return '{recovered: 1'b0, cause: cause, tag: tag, pos: at(plane, row, col)};
+  endfunction
+
+  task automatic drain_log();
+    logic [31:0] word;
+    do apb_read(12'h018, word); while (word[31]);
+  endtask
+
+  task automatic expect_log_empty();
+    apb_expect(12'h018, 32'h0000_0000);
+  endtask
+
+  // Every register from reset, then writes that must be refused
+  task automatic register_access_case();
+    logic [31:0] word;
+    logic [31:0] unused;
+    logic error;
+    int unmapped[$] = '{
+        'h030,
+        'h03C,
+        'h05C,
+        'h080,
+        'h0BC,
+        'h0DC,
+        'h100,
+        'h134,
+        'h13C,
+        'h160,
+        'h17C,
+        'h200,
+        'h440,
+        'h8C0,
+        'hFFC
+    };
+    int read_only[$] = '{
+        'h000,
+        'h008,
+        'h014,
+        'h018,
+        'h01C,
+        'h020,
+        'h024,
+        'h028,
+        'h02C,
+        'h0C0,
+        'h0C4,
+        'h0FC,
+        'h104,
+        'h118,
+        'h130,
+        'h140,
+        'h148,
+        'h15C
+    };
+
+    // Reset values
+    apb_expect(12'h000, 32'hBDF0_0001);
+    for (int offset = 'h008; offset <= 'h02C; offset += 4) apb_expect(12'(offset), 32'h0);
+    for (int offset = 'h040; offset <= 'h07C; offset += 4) begin
+      if (offset != 'h05C) begin
+        apb_expect(12'(offset), 32'h0);
+        apb_expect(12'(offset + 'h80), 32'h0);
+      end
+    end
+    for (int offset = 'h104; offset <= 'h130; offset += 4) apb_expect(12'(offset), 32'h0);
+    for (int offset = 'h140; offset <= 'h15C; offset += 4) apb_expect(12'(offset), 32'h0);
+
+    // Write-only, read-only and unmapped
+    apb_expect_error(1'b0, 12'h004);
+    foreach (read_only[n]) begin
+      apb_read(12'(read_only[n]), word);
+      apb_expect_error(1'b1, 12'(read_only[n]));
+      apb_expect(12'(read_only[n]), word);
+    end
+    foreach (unmapped[n]) begin
+      apb_expect_error(1'b0, 12'(unmapped[n]));
+      apb_expect_error(1'b1, 12'(unmapped[n]));
+    end
+    for (int offset = 'h040; offset <= 'h07C; offset += 4) begin
+      if (offset != 'h05C) apb_expect(12'(offset), 32'h0);
+    end
+    apb_expect(12'h008, 32'h0);
+    apb_expect(12'h010, 32'h0);
+
+    // Strobes
+    apb_access(1'b1, 12'h044, 32'hffff_ffff, 4'b0100, unused, error);
+    if (error) fail("strobed FRAME write got PSLVERR");
+    apb_expect(12'h044, 32'h00ff_0000);
+    apb_access(1'b1, 12'h044, 32'h0000_0000, 4'b0100, unused, error);
+    apb_expect(12'h044, 32'h0);
+    apb_access(1'b1, 12'h010, 32'hffff_ffff, 4'b1110, unused, error);
+    if (error) fail("strobed IRQ_MASK write got PSLVERR");
+    apb_expect(12'h010, 32'h0);
+    apb_access(1'b1, 12'h004, 32'h0000_0001, 4'b1110, unused, error);
+    if (error) fail("strobed CTRL write got PSLVERR");
+    apb_expect(12'h008, 32'h0);
+    apb_write(12'h058, 32'h3fff_ffff);
+    apb_expect(12'h058, 32'h3fff_ffff);
+    apb_access(1'b1, 12'h058, 32'h0000_0000, 4'b0101, unused, error);
+    apb_expect(12'h058, 32'h3f00_ff00);
+    apb_write(12'h04C, 32'h8888_8888);
+    apb_expect(12'h04C, 32'h0808_0808);
+    apb_write(12'h07C, 32'hffff_ffff);
+    apb_expect(12'h07C, 32'h0fff_ffff);
+    apb_expect(12'h0FC, 32'h0);
+    apb_write(12'h010, 32'h0000_000f);
+    apb_expect(12'h010, 32'h0000_000f);
+    apb_expect(12'h008, 32'h0000_0000);
+  endtask
+
+  // Once-per-tile filter, shadow against active copy, and the sweep at the
+  // next job start
+  task automatic filter_case();
+    logic [31:0] word;
+    fault_record_t first;
+
+    setup_job(1'b0, 4, 4, 8'h71);
+    apb_write(12'h004, 32'h1);
+    wait_accept();
+    drain_log();
+    apb_write(12'h010, 32'h0000_0002);
+    apb_write(12'h00C, 32'h0000_000f);
+
+    // Shadow written while the job runs
+    setup_job(1'b1, 7, 8, 8'h72, 1'b1);
+    apb_expect(12'h048, 32'h0000_5a72);
+    apb_expect(12'h0C8, 32'h0000_5a71);
+    apb_expect(12'h044, 32'h0008_0007);
+    apb_expect(12'h0C4, 32'h0004_0004);
+    apb_expect(12'h040, 32'h0000_0005);
+    apb_expect(12'h0C0, 32'h0000_0000);
+
+    // Same tile twice, the second with another cause
+    offer(3, '{fault(0, 3, 5, CAUSE_HEADER_READ, 8'h5a)});
+    settle(8);
+    if (!irq) fail("first fault of a tile raised no interrupt");
+    apb_write(12'h00C, 32'h0000_000f);
+    offer(4, '{fault(0, 3, 5, CAUSE_CRC, 8'h5a)});
+    settle(8);
+    if (irq) fail("filtered fault raised the interrupt");
+    apb_expect(12'h00C, 32'h0);
+    apb_expect_error(1'b1, 12'h018);
+    expect_fault(at(0, 3, 5), 8'h5a, CAUSE_HEADER_READ, 1'b0);
+    expect_log_empty();
+
+    // One tile from three sources in one cycle, taken in consecutive cycles
+    fork
+      offer(3, '{fault(0, 7, 9, CAUSE_READ_TIMEOUT, 8'h5a)});
+      offer(4, '{fault(0, 7, 9, CAUSE_LENGTH, 8'h5a)});
+      offer(5, '{fault(0, 7, 9, CAUSE_ECC, 8'h5a)});
+    join
+    settle(8);
+    apb_read(12'h018, word);
+    if (!word[31] || word[15:0] != 16'(at(0, 7, 9)))
+      fail($sformatf("tile faulted from three sources logged as 0x%08h", word));
+    expect_log_empty();
+
+    // Back to back on one source, two tiles of one row word, then a repeat
+    offer(4,
+          '{
+              fault(1, 2, 4, CAUSE_CRC, 8'h5a),
+              fault(1, 2, 5, CAUSE_HEADER, 8'h5a),
+              fault(1, 2, 4, CAUSE_READ_ERROR, 8'h5a),
+              fault(1, 2, 5, CAUSE_HEADER_TAG, 8'h5a),
+              fault(1, 2, 6, CAUSE_HEADER_TAG, 8'h5a)
+          });
+    settle(8);
+    expect_fault(at(1, 2, 4), 8'h5a, CAUSE_CRC, 1'b0);
+    expect_fault(at(1, 2, 5), 8'h5a, CAUSE_HEADER, 1'b0);
+    expect_fault(at(1, 2, 6), 8'h5a, CAUSE_HEADER_TAG, 1'b0);
+    expect_log_empty();
+
+    // Write-side causes pass, on a marked tile and twice on a fresh one,
+    // and leave the fresh tile unmarked
+    first = fault(0, 3, 5, CAUSE_WRITE_ERROR, 8'h71);
+    offer(1, '{first, first});
+    offer(2,
+          '{fault(0, 9, 1, CAUSE_HEADER_WRITE, 8'h71), fault(0, 9, 1, CAUSE_HEADER_WRITE, 8'h71)});
+    offer(1, '{fault(0, 9, 1, CAUSE_WRITE_TIMEOUT, 8'h71)});
+    offer(3, '{fault(0, 9, 1, CAUSE_CRC, 8'h5a)});
+    settle(8);
+    expect_fault(at(0, 3, 5), 8'h71, CAUSE_WRITE_ERROR, 1'b0);
+    expect_fault(at(0, 3, 5), 8'h71, CAUSE_WRITE_ERROR, 1'b0);
+    expect_fault(at(0, 9, 1), 8'h71, CAUSE_HEADER_WRITE, 1'b0);
+    expect_fault(at(0, 9, 1), 8'h71, CAUSE_HEADER_WRITE, 1'b0);
+    expect_fault(at(0, 9, 1), 8'h71, CAUSE_WRITE_TIMEOUT, 1'b0);
+    expect_fault(at(0, 9, 1), 8'h5a, CAUSE_CRC, 1'b0);
+    expect_log_empty();
+    check_counters();
+
+    // Next job: its shadow becomes active and every tile is clear again. A
+    // record offered in the sweep waits for it.
+    apb_write(12'h004, 32'h2);
+    settle(8);
+    apb_expect(12'h008, 32'h0);
+    apb_write(12'h004, 32'h1);
+    fork
+      offer(3, '{fault(0, 3, 5, CAUSE_ECC, 8'h5a)});
+      begin
+        settle(4);
+        if (!job_active || job_apt_accept) fail("job 72 not sweeping");
+      end
+    join
+    if (!job_apt_accept) fail("fault taken before the sweep ended");
+    wait_accept();
+    apb_expect(12'h0C8, 32'h0000_5a72);
+    apb_expect(12'h0C4, 32'h0008_0007);
+    apb_expect(12'h0C0, 32'h0000_0005);
+    apb_expect(12'h008, 32'h0000_0011);
+    offer(4, '{fault(0, 7, 9, CAUSE_CRC, 8'h5a), fault(0, 3, 5, CAUSE_CRC, 8'h5a)});
+    settle(8);
+    expect_fault(at(0, 3, 5), 8'h5a, CAUSE_ECC, 1'b0);
+    expect_fault(at(0, 7, 9), 8'h5a, CAUSE_CRC, 1'b0);
+    expect_log_empty();
+    check_counters();
+    apb_write(12'h004, 32'h2);
+    settle(8);
+    apb_write(12'h00C, 32'h0000_000f);
+    apb_write(12'h010, 32'h0000_000f);
+    $display("filter case done");
+  endtask
+
+  // Traffic counters from driven events, several fields in one cycle
+  task automatic event_counter_case();
+    for (int n = 0; n < 400; n++) begin
+      @(negedge clk);
+      fch_event = fetch_event_t'($bits(fetch_event_t)'($urandom));
+      wre_event = write_event_t'($bits(write_event_t)'($urandom));
+      if ($urandom_range(0, 3) == 0) fch_event = '0;
+      if (fch_event.record_read) model_sectors_read += fch_event.record_sectors;
+      if (fch_event.record_read) model_record_reads++;
+      if (fch_event.header_read) model_header_reads++;
+      if (fch_event.tile_hit) model_tiles[0]++;
+      if (fch_event.tile_merged) model_tiles[1]++;
+      if (fch_event.tile_missed) model_tiles[2]++;
+      if (fch_event.tile_faulted) model_tiles[3]++;
+      if (wre_event.record_write) model_sectors_written += wre_event.record_sectors;
+    end
+    @(negedge clk);
+    fch_event = '0;
+    wre_event = '0;
+    check_counters();
+    $display("event counters: %0d sectors written, %0d read, %0d hits", model_sectors_written,
+             model_sectors_read, model_tiles[0]);
+  endtask
+
+  // A record that meets a full log in the cycle of a FAULT_LOG pop is kept.
+  // We measure the record's latency to the log once through the interrupt,
+  // then place the pop from two cycles before to two cycles after it. Only a
+  // pop after the record's arrival loses it.
+  task automatic pop_while_full_case();
+    logic [31:0] word;
+    logic [31:0] overflow;
+    int latency;
+    fault_record_t probe;
+
+    drain_log();
+    apb_write(12'h010, 32'h0000_0002);
+    apb_write(12'h00C, 32'h0000_000f);
+    probe = fault(1, 100, 60, CAUSE_PARTIAL_WRITE, 8'hee);
+    @(negedge clk);
+    drive_source(1, 1'b1, probe);
+    latency = 0;
+    while (!irq && latency < 50) begin
+      @(negedge clk);
+      drive_source(1, 1'b0, '0);
+      latency++;
+    end
+    if (!irq) fail("no interrupt for the probe record");
+    expect_fault(at(1, 100, 60), 8'hee, CAUSE_PARTIAL_WRITE, 1'b0);
+    apb_write(12'h00C, 32'h0000_000f);
+    apb_write(12'h010, 32'h0000_000f);
+
+    for (int offset = -2; offset <= 2; offset++) begin
+      fault_record_t fill[$];
+      logic [31:0] unused;
+      logic error;
+      for (int n = 0; n < 32; n++)
+      fill.push_back(fault(0, n, offset + 2, CAUSE_WRITE_ERROR, 8'(n)));
+      offer(1, fill);
+      settle(8);
+      apb_read(12'h01C, overflow);
+
+      // The interrupt shows in cycle latency, so the record reaches the log
+      // in cycle latency - 1. The pop happens in the access cycle, two after
+      // the call.
+      fork
+        begin
+          repeat (4) @(negedge clk);
+          drive_source(1, 1'b1, probe);
+          @(negedge clk);
+          drive_source(1, 1'b0, '0);
+        end
+        begin
+          repeat (latency + 1 + offset) @(negedge clk);
+          apb_access(1'b0, 12'h018, 32'd0, 4'h0, word, error);
+        end
+      join
+      if (error || word !== {1'b1, 2'b00, 1'b0, CAUSE_WRITE_ERROR, 8'd0, at(0, 0, offset + 2)})
+        fail($sformatf("pop at offset %0d read 0x%08h", offset, word));
+      settle(8);
+      apb_expect(12'h01C, overflow + ((offset > 0) ? 32'd1 : 32'd0));
+      for (int n = 1; n < 32; n++) begin
+        expect_fault(at(0, n, offset + 2), 8'(n), CAUSE_WRITE_ERROR, 1'b0);
+      end
+      if (offset <= 0) expect_fault(at(1, 100, 60), 8'hee, CAUSE_PARTIAL_WRITE, 1'b0);
+      apb_read(12'h018, word);
+      if (word[31]) fail($sformatf("pop at offset %0d: log not empty, 0x%08h", offset, word));
+      if (errors != 0)
+        $display("pop at offset %0d relative to the record: %0d errors so far", offset, errors);
+    end
+    $display("pop while full case done");
+  endtask
+
   initial begin
     logic [AXI_DATA_W-1:0] data[];
     logic [AXI_DATA_W-1:0] last_data[];
@@ -1188,6 +1608,8 @@ module tb_apt_job;
     other_idle = 1'b1;
     ecc_pulse = 1'b0;
     stale_pulse = 1'b0;
+    fch_event = '0;
+    wre_event = '0;
     wre_job_fault_valid = 1'b0;
     hdr_job_fault_valid = 1'b0;
     fch_job_fault_valid = 1'b0;
@@ -1200,38 +1622,8 @@ module tb_apt_job;
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
 
-    // Registers
-    apb_expect(12'h000, 32'hBDF0_0001);
-
-    // Reset values
-    for (int offset = 'h008; offset <= 'h028; offset += 4) apb_expect(12'(offset), 32'h0);
-    for (int offset = 'h040; offset <= 'h07C; offset += 4) begin
-      if (offset != 'h05C) begin
-        apb_expect(12'(offset), 32'h0);
-        apb_expect(12'(offset + 'h80), 32'h0);
-      end
-    end
-    apb_expect_error(1'b0, 12'h004);
-    apb_expect_error(1'b1, 12'h000);
-    apb_expect_error(1'b0, 12'h05C);
-    apb_expect_error(1'b0, 12'h02C);
-    apb_expect_error(1'b1, 12'h0C4);
-    apb_expect_error(1'b0, 12'h100);
-    apb_write(12'h058, 32'h3fff_ffff);
-    apb_expect(12'h058, 32'h3fff_ffff);
-    begin
-      logic [31:0] unused;
-      logic error;
-      apb_access(1'b1, 12'h058, 32'h0000_0000, 4'b0101, unused, error);
-    end
-    apb_expect(12'h058, 32'h3f00_ff00);
-    apb_write(12'h04C, 32'h8888_8888);
-    apb_expect(12'h04C, 32'h0808_0808);
-    apb_write(12'h07C, 32'hffff_ffff);
-    apb_expect(12'h07C, 32'h0fff_ffff);
-    apb_write(12'h010, 32'h0000_000f);
-    apb_expect(12'h010, 32'h0000_000f);
-    apb_expect(12'h008, 32'h0000_0000);
+    register_access_case();
+    event_counter_case();
 
     // Illegal read with no job
     read_burst(tile_addr(1'b1, at(0, 0, 0), 1'b0), 8'd7, 6'd3);
@@ -1502,6 +1894,7 @@ module tb_apt_job;
 
     frame_parity_case();
     frame_switch_sweep();
+    filter_case();
 
     // A full log drops and counts
     apb_write(12'h00C, 32'hf);
@@ -1532,6 +1925,10 @@ module tb_apt_job;
     apb_expect(12'h024, 32'd2);
     for (int n = 0; n < 32; n++) expect_fault(at(0, n, 0), 8'(n), CAUSE_WRITE_TIMEOUT, 1'b0);
     apb_expect(12'h018, 32'h0000_0000);
+
+    pop_while_full_case();
+    event_counter_case();
+    check_counters();
 
     settle(20);
     if (!apt_job_idle) fail("aperture not idle at the end");
