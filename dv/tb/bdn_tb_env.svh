@@ -18,7 +18,8 @@ class bdn_tb_env;
   int                     allowed_cause;
   int                     allowed_faults;
   int                     illegal_reads;
-  bdn_tb_fault_t          expected_faults[$];
+  int                     expected_overflow;
+  bdn_tb_fault_t          expected_faults   [$];
 
   function new(virtual bdn_tb_apb_if apb_vif, virtual bdn_tb_axi_if #(32, 6, 128) codec_vif,
                virtual bdn_tb_axi_if #(40, 6, 128) dram_vif, virtual bdn_tb_reset_if reset_vif,
@@ -29,6 +30,7 @@ class bdn_tb_env;
     allowed_cause = -1;
     allowed_faults = 0;
     illegal_reads = 0;
+    expected_overflow = 0;
     this.test = test;
     this.cfg = cfg;
     rng = new(seed * 3 + 1);
@@ -152,6 +154,7 @@ class bdn_tb_env;
     chroma_rows = desc.height_rows / 2;
     case (desc.read_pattern)
       "none":  ;
+      "plan":  job.reads = desc.read_plan;
       "raster": begin
         raster_order(desc.height_rows, planes, rows);
         foreach (planes[i]) split_row(job.reads, planes[i], rows[i], width, limit);
@@ -345,7 +348,7 @@ class bdn_tb_env;
     return 1'b0;
   endfunction
 
-  task automatic service_irq();
+  virtual task automatic service_irq();
     bit [31:0] status;
     bit [31:0] entry;
     if (!vif.irq) return;
@@ -521,7 +524,7 @@ class bdn_tb_env;
     $display("[tb] reference tiles with %0d DRAM record reads: %0d", count, histogram[count]);
   endfunction
 
-  task automatic final_checks();
+  virtual task automatic final_checks();
     bit [31:0] value;
     apb.read(12'h014, value);
     if (value != cfg.jobs.size() - job_offset)
@@ -533,7 +536,7 @@ class bdn_tb_env;
     apb.read(12'h018, value);
     if (value[31]) error($sformatf("FAULT_LOG not empty: %08h", value));
     apb.read(12'h01C, value);
-    if (value != 0) error($sformatf("FAULT_OVERFLOW %0d", value));
+    if (value != expected_overflow) error($sformatf("FAULT_OVERFLOW %0d", value));
     apb.read(12'h020, value);
     if (value != 0) error($sformatf("ECC_CORRECTED %0d with no injected error", value));
     apb.read(12'h024, value);
@@ -605,7 +608,7 @@ class bdn_tb_env;
     collector.jobs.delete(desc.index);
   endtask
 
-  task automatic run();
+  virtual task automatic run();
     bit [31:0] value;
     foreach (cfg.preloads[i]) if (!dram.preload(cfg.preloads[i])) error("preload failed");
     dram.rules = cfg.dram_rules;
