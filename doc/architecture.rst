@@ -135,6 +135,29 @@ read. The skipped rows retire through the normal marker, so one marker can
 free many rows at one row per cycle. The prefetcher restarts at the new first
 row and neither walks nor reads the headers of the rows in between.
 
+To be exact, a window holds rows ``first`` to ``first + window_rows - 1`` of its
+plane, cut off at the plane's last row, and ``first`` is 0 at job start. Each
+tile request of a legal codec read counts as one read here. Requests update
+their plane's window in the order of the AR handshakes, and in tile order
+within a burst, each before it is looked up. A move sets ``first`` to the read
+row minus the trailing count and clears the count of reads below. The luma
+region holds ``luma_sectors`` sectors and the chroma region the other
+``8192 - luma_sectors``.
+
+These rules give DRAM traffic that does not depend on timing. A header row is
+read at most once per job, never past the frame and never for a row that does
+not enter the window during the job. The prefetcher reads a tile's record at most once while its
+row is in the window, only when the header is valid, and with exactly the
+sector count that the header gives. It fills the window in raster order from
+the first row, and the records it holds for window rows never take more
+sectors than the region has, so after a codec pause of 2,000 cycles plus two
+cycles per beat of that fill, every tile whose record fits in the region
+counted from the first row has been read. A request that finds its tile
+neither present nor in flight is a miss, inside the window too (a full region,
+or a row the prefetcher has not reached), and it reads the record once more
+through the miss buffer, after a one-beat miss header read when the header is
+not cached. A faulted tile and its verify read are outside these rules.
+
 Decompressor
 ------------
 

@@ -326,6 +326,69 @@ def directed_lines(job, index, folder, traffic, seed, previous):
     return lines
 
 
+def read_plan(job, width_tiles, limit):
+    """Explicit read bursts from a job's read_steps. A step is ["rows",
+    plane, first, last, wait] (whole rows in bursts of at most limit tiles,
+    wait cycles before the first), ["tile", plane, row, col, tiles, wait,
+    idle] (one burst, idle holding it until every earlier read has
+    returned) or ["pause", cycles] (added to the next burst's wait)."""
+    bursts = []
+    pause = 0
+    for step in job.get("read_steps", []):
+        kind = step[0]
+        if kind == "pause":
+            pause += step[1]
+        elif kind == "rows":
+            plane, first, last, wait = step[1:5]
+            for row in range(first, last + 1):
+                for col in range(0, width_tiles, limit):
+                    bursts.append([plane, row, col, min(limit, width_tiles - col), wait + pause, 0])
+                    wait = pause = 0
+        elif kind == "tile":
+            plane, row, col, tiles, wait, idle = step[1:7]
+            bursts.append([plane, row, col, tiles, wait + pause, idle])
+            pause = 0
+        else:
+            raise ValueError(f"unknown read step {kind}")
+    return [f"rburst {' '.join(str(int(v)) for v in burst)}" for burst in bursts]
+
+
+def expect_file(job, folder):
+    return os.path.join(folder, "dram_expect_plan.txt" if "edits" in job or "dram_rules" in job else "dram_expect.txt")
+
+
+def tiering_entry(job, index, folder, previous, out):
+    """Settings of one job for the tiering check of the read trace."""
+    if job["preload"]:
+        reference_image = os.path.join(folder, "dram_preload.txt")
+    else:
+        reference_image = expect_file(previous, os.path.join(out, f"job{index - 1}"))
+    faulted = set()
+    for plane, row, low, high, cause, _ in job.get("faults", []):
+        if cause < 9:
+            faulted |= {(plane, row, col) for col in range(low, high + 1)}
+    faulted |= {tuple(tile) for tile in job.get("conceal_tiles", [])}
+    faulted |= {tuple(rule["tile"]) for rule in job.get("dram_rules", []) if rule["kind"] == "R"}
+    return {
+        "index": index,
+        "depth": job.get("depth", 8),
+        "width_tiles": job.get("width", 256) // 32,
+        "height_rows": job.get("height", 64) // 4,
+        "window": job.get("window", [16, 4, 8, 2]),
+        "luma_sectors": int(job.get("luma_sectors", 5456)),
+        "reference_tag": job["reference_tag"],
+        "reference_bases": [set_base(job["reference_set"], name) for name in
+                            ("luma_header", "chroma_header", "luma_data", "chroma_data")],
+        "target_bases": [set_base(job["target_set"], name) for name in
+                         ("luma_header", "chroma_header", "luma_data", "chroma_data")],
+        "reference_image": reference_image,
+        "target_image": expect_file(job, folder),
+        "exact_writes": "edits" not in job and not any(r["kind"] == "W" for r in job.get("dram_rules", [])),
+        "faulted": sorted(faulted),
+        "hit_latency": job.get("check_hit_latency"),
+    }
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("case", help="case description (JSON)")
@@ -366,6 +429,7 @@ def main(argv=None):
         bases = " ".join(f"{set_base(index, name):x}" for name in ("luma_header", "chroma_header", "luma_data", "chroma_data"))
         lines.append(f"set {index} {bases}")
 
+    tiering_jobs = []
     for index, job in enumerate(jobs):
         folder = os.path.join(out, f"job{index}")
         command = job_command(job, jobs[index - 1] if index else None, folder, args.seed + index)
@@ -404,12 +468,21 @@ def main(argv=None):
                 value = job[key]
                 lines.append(f"{key} {int(value) if isinstance(value, bool) else value}")
         lines += directed
+        if "read_steps" in job:
+            limit = min(int(traffic.get("read_burst_max", 32)), 16 if depth == 10 else 32)
+            lines += read_plan(job, job.get("width", 256) // 32, limit)
         lines.append("end")
+        tiering_jobs.append(tiering_entry(job, index, folder, jobs[index - 1] if index else None, out))
     if "expect_stale" in case:
         lines.append(f"expect_stale {int(case['expect_stale'])}")
 
     with open(os.path.join(out, "case.txt"), "w") as target:
         target.write("\n".join(lines) + "\n")
+    counters = bool(case.get("counters", True))
+    with open(os.path.join(out, "tiering.json"), "w") as target:
+        json.dump({"counters": counters, "jobs": tiering_jobs}, target, indent=1)
+    with open(os.path.join(out, "tiering.txt"), "w") as target:
+        target.write(f"counters {int(counters)}\n")
     return 0
 
 

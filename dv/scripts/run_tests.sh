@@ -45,6 +45,7 @@ mode=${1:-ci}
 case $mode in
   ci)
     run_one model python3 dv/model/test_model.py
+    run_one model_tiering python3 dv/model/test_tiering.py
     run_one unit_compressor bash dv/unit/compressor/run.sh
     run_one unit_decompressor bash dv/unit/decompressor/run.sh
     run_one unit_ring bash dv/unit/ring/run.sh

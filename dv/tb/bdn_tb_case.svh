@@ -33,6 +33,7 @@ class bdn_tb_job_desc;
   string alt_luma;
   string alt_chroma;
   bdn_tb_burst_t write_plan[$];
+  bdn_tb_burst_t read_plan[$];
   bdn_tb_fault_t faults[$];
   string expect_path;
   string reads_path;
@@ -267,6 +268,23 @@ class bdn_tb_case;
         burst.wait_writes = fields[7] != 0;
         burst.repair = fields[8] != 0;
         job.write_plan.push_back(burst);
+      end
+      "rburst": begin
+        bdn_tb_burst_t burst;
+        int            fields[6];
+        void'($sscanf(line, "%s %d %d %d %d %d %d", key, fields[0], fields[1], fields[2], fields[3],
+                      fields[4], fields[5]));
+        burst.plane = fields[0];
+        burst.row = fields[1];
+        burst.col = fields[2];
+        burst.tiles = fields[3];
+        burst.wait_before = fields[4];
+        burst.wait_idle = fields[5] != 0;
+        burst.strobe_tile = -1;
+        burst.alternate = 1'b0;
+        burst.wait_writes = 1'b0;
+        burst.repair = 1'b0;
+        job.read_plan.push_back(burst);
       end
       "fault": begin
         bdn_tb_fault_t fault;

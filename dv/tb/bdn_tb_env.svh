@@ -8,6 +8,7 @@ class bdn_tb_env;
   bdn_tb_codec            codec;
   bdn_tb_dram             dram;
   bdn_tb_apb              apb;
+  bdn_tb_trace            trace;
   bdn_tb_rng              rng;
   string                  test;
   longint                 cycle;
@@ -36,6 +37,7 @@ class bdn_tb_env;
     codec = new(codec_vif, seed * 3 + 2, collector);
     dram = new(dram_vif, seed * 3 + 3);
     apb = new(apb_vif);
+    trace = new(cfg.dir, dram_vif, codec_vif, codec);
     cycle = 0;
     errors = 0;
     faults = 0;
@@ -66,6 +68,7 @@ class bdn_tb_env;
       dram.reset();
       apb.reset();
     end else begin
+      trace.tick(cycle);
       codec.tick(cycle);
       dram.tick(cycle);
     end
@@ -152,6 +155,7 @@ class bdn_tb_env;
     chroma_rows = desc.height_rows / 2;
     case (desc.read_pattern)
       "none":  ;
+      "plan":  job.reads = desc.read_plan;
       "raster": begin
         raster_order(desc.height_rows, planes, rows);
         foreach (planes[i]) split_row(job.reads, planes[i], rows[i], width, limit);
@@ -429,6 +433,7 @@ class bdn_tb_env;
       dram.watch(cfg.set_bases[desc.target_set][plane], cfg.set_bases[desc.target_set][2+plane]);
     write_descriptor(desc);
     apb.write(12'h004, 32'h1);
+    trace.mark("arm", desc.index, cycle);
     job = make_job(desc);
     if (wait_active) begin
       wait_status(32'h3, 32'h1, "job active");
@@ -445,6 +450,8 @@ class bdn_tb_env;
     longint          target     [4];
     int              mismatches;
     wait_job_count(desc.index + 1 - job_offset);
+    trace.mark("done", desc.index, cycle);
+    read_counters(desc.index);
     jobs_done++;
     stats = collector.job(desc.index);
     $display("[tb] job %0d done at cycle %0d", desc.index, cycle);
@@ -497,6 +504,16 @@ class bdn_tb_env;
             desc.check_write_rate
             ));
     if (desc.read_pattern == "hits") report_record_reads(desc);
+  endtask
+
+  // Bandwidth and tile counters at the job end, for the tiering check
+  task automatic read_counters(int index);
+    bit [31:0] value;
+    if (!trace.counters) return;
+    for (int offset = 'h140; offset <= 'h15C; offset += 4) begin
+      apb.read(12'(offset), value);
+      trace.counter(index, cycle, 12'(offset), value);
+    end
   endtask
 
   // DRAM record reads per reference tile, which tells hits from misses
@@ -565,6 +582,7 @@ class bdn_tb_env;
         dram.max_outstanding_reads);
     if (dram.max_outstanding_reads > 32)
       error($sformatf("%0d DRAM reads outstanding, 32 at most", dram.max_outstanding_reads));
+    trace.close();
   endtask
 
   // Reset in mid-traffic with every model reset alongside, then a write, a
@@ -577,6 +595,7 @@ class bdn_tb_env;
         cycle, desc.index, collector.reads.size(), collector.writes.size(), dram.outstanding_reads);
     @(negedge vif.clk);
     reset_vif.rst_n = 1'b0;
+    trace.mark("reset", desc.index, cycle);
     codec.flush();
     collector.flush();
     dram.reset();
@@ -639,6 +658,6 @@ class bdn_tb_env;
   endtask
 
   function int total_errors();
-    return errors + collector.errors + dram.errors + apb.errors + cfg.errors;
+    return errors + collector.errors + dram.errors + apb.errors + cfg.errors + trace.errors;
   endfunction
 endclass

@@ -9,6 +9,7 @@ package bdn_tb_pkg;
   `include "bdn_tb_codec.svh"
   `include "bdn_tb_dram.svh"
   `include "bdn_tb_apb.svh"
+  `include "bdn_tb_trace.svh"
   `include "bdn_tb_case.svh"
   `include "bdn_tb_env.svh"
 

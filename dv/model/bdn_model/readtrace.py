@@ -1,0 +1,425 @@
+"""Top-level read trace against the tiering model: the DRAM reads and
+counters of each job that do not depend on timing."""
+
+from dataclasses import dataclass, field
+
+from . import tiering
+
+HEADER_SPAN = 512 * 128
+DATA_SPAN = 512 * 16384
+
+# Cycles between an address handshake and the counter or window update
+# that it causes, and between a retirement and the last fill that the
+# prefetch pipeline can still issue for the row
+COUNT_LAG = 8
+RETIRE_LAG = 64
+
+# A fill issued this long before a codec read has landed in the ring
+LANDED = 600
+
+COUNTERS = {0x140: "SECTORS_WRITTEN", 0x144: "SECTORS_READ", 0x148: "RECORD_READS", 0x14C: "HEADER_READS",
+            0x150: "TILES_HIT", 0x154: "TILES_MERGED", 0x158: "TILES_MISSED", 0x15C: "TILES_FAULTED"}
+
+
+@dataclass
+class Access:
+    cycle: int
+    address: int
+    length: int
+    ident: int
+    kind: str = "other"
+    job: int = -1
+    plane: int = -1
+    row: int = -1
+    col: int = -1
+
+    def beats(self):
+        return self.length + 1
+
+
+@dataclass
+class Trace:
+    armed: dict = field(default_factory=dict)
+    done: dict = field(default_factory=dict)
+    resets: list = field(default_factory=list)
+    codec: list = field(default_factory=list)
+    first_beats: list = field(default_factory=list)
+    reads: list = field(default_factory=list)
+    writes: list = field(default_factory=list)
+    counters: dict = field(default_factory=dict)
+
+
+def parse_trace(lines):
+    trace = Trace()
+    for number, line in enumerate(lines, 1):
+        fields = line.split()
+        if not fields:
+            continue
+        kind = fields[0]
+        if kind == "arm":
+            trace.armed.setdefault(int(fields[1]), []).append(int(fields[2]))
+        elif kind == "done":
+            trace.done.setdefault(int(fields[1]), []).append(int(fields[2]))
+        elif kind == "reset":
+            trace.resets.append(int(fields[1]))
+        elif kind == "C":
+            trace.codec.append(tuple(int(x) for x in fields[1:7]))
+        elif kind == "B":
+            trace.first_beats.append(int(fields[1]))
+        elif kind in ("R", "W"):
+            access = Access(int(fields[1]), int(fields[2], 16), int(fields[3]), int(fields[4]))
+            (trace.reads if kind == "R" else trace.writes).append(access)
+        elif kind == "K":
+            job, cycle, offset, value = int(fields[1]), int(fields[2]), int(fields[3], 16), int(fields[4], 16)
+            trace.counters.setdefault(job, {})[COUNTERS[offset]] = (cycle, value)
+        else:
+            raise ValueError(f"trace line {number}: {line.strip()!r}")
+    return trace
+
+
+@dataclass
+class JobSpec:
+    """What the checker needs of one job, from the case."""
+
+    index: int
+    depth: int
+    width_tiles: int
+    height_rows: int
+    window: tuple
+    luma_sectors: int
+    reference_bases: tuple
+    target_bases: tuple
+    sectors: dict
+    target_sectors: int
+    exact_writes: bool
+    faulted: set
+    hit_latency: tuple = None
+    model: tiering.JobTiering = None
+    start: int = 0
+    end: int = 0
+
+
+def classify_read(access, jobs):
+    """Kind and tile of a DRAM read from its address, and the job it
+    belongs to (the one whose reference buffers hold it and that was running
+    at the time)."""
+    for spec in sorted(jobs, key=lambda spec: spec.end):
+        if not spec.start <= access.cycle <= spec.end:
+            continue
+        for plane in tiering.PLANES:
+            offset = access.address - spec.reference_bases[plane]
+            if 0 <= offset < HEADER_SPAN:
+                access.job, access.plane, access.row = spec.index, plane, offset // 128
+                if offset % 128 == 0 and access.beats() == tiering.HEADER_ROW_BEATS:
+                    access.kind = "header_row"
+                elif access.beats() == 1:
+                    access.kind = "header_line"
+                    access.col = offset % 128 // 2
+                return access
+            offset = access.address - spec.reference_bases[2 + plane]
+            if 0 <= offset < DATA_SPAN:
+                access.job, access.plane = spec.index, plane
+                access.row, access.col = offset // 16384, offset % 16384 // 256
+                if offset % 256 == 0:
+                    access.kind = "record"
+                return access
+    return access
+
+
+def is_record_write(access, jobs):
+    return any(0 <= access.address - spec.target_bases[2 + plane] < DATA_SPAN for spec in jobs
+               for plane in tiering.PLANES)
+
+
+class Checker:
+    def __init__(self, specs, trace, counters=True, settle_base=2000):
+        self.specs = {spec.index: spec for spec in specs}
+        self.trace = trace
+        self.counters = counters
+        self.settle_base = settle_base
+        self.errors = []
+        self.notes = []
+
+    def error(self, text):
+        self.errors.append(text)
+
+    # Segments between resets
+
+    def segments(self):
+        edges = [0] + sorted(self.trace.resets) + [1 << 62]
+        return list(zip(edges[:-1], edges[1:]))
+
+    def run(self):
+        for low, high in self.segments():
+            # A job cut off by a reset still owns its reads, but is not checked
+            def within(marks, index):
+                return next((cycle for cycle in marks.get(index, []) if low <= cycle < high), None)
+
+            running = [spec for spec in self.specs.values() if within(self.trace.armed, spec.index) is not None]
+            jobs = [spec for spec in running if within(self.trace.done, spec.index) is not None]
+            for spec in running:
+                previous = [within(self.trace.done, other.index) for other in jobs if other.index < spec.index]
+                spec.start = within(self.trace.armed, spec.index)
+                spec.first_cycle = max([spec.start] + previous)
+                spec.end = within(self.trace.done, spec.index) if spec in jobs else high
+            reads = [classify_read(access, running) for access in self.trace.reads if low <= access.cycle < high]
+            writes = [access for access in self.trace.writes if low <= access.cycle < high]
+            # Reads return in AR order, so the k-th first beat is the k-th read's
+            codec = sorted((entry for entry in self.trace.codec if low <= entry[1] < high), key=lambda e: e[1])
+            beats = sorted(cycle for cycle in self.trace.first_beats if low <= cycle < high)
+            codec = [entry + (beats[k] - entry[1] if k < len(beats) else None,) for k, entry in enumerate(codec)]
+            for access in reads:
+                if access.job < 0 or access.kind == "other":
+                    self.error(f"DRAM read at cycle {access.cycle}: {access.beats()} beats at {access.address:010x} "
+                               "is no header row, miss header or record read of a running job")
+            for spec in sorted(jobs, key=lambda spec: spec.index):
+                self.check_job(spec, [a for a in reads if a.job == spec.index],
+                               [c for c in codec if c[0] == spec.index])
+            if self.counters:
+                self.check_counters(jobs, reads, writes, codec)
+        return not self.errors
+
+    # One job
+
+    def requests(self, codec):
+        """Tile requests in AR order, each with its AR cycle."""
+        result = []
+        for _, cycle, plane, row, col, tiles, _ in sorted(codec, key=lambda entry: entry[1]):
+            result += [((plane, row, col + t), cycle) for t in range(tiles)]
+        return result
+
+    def check_job(self, spec, reads, codec):
+        model = tiering.JobTiering(spec.width_tiles, spec.height_rows, spec.window, spec.luma_sectors, spec.sectors)
+        spec.model = model
+        requests = self.requests(codec)
+        for tile, _ in requests:
+            model.request(*tile)
+        cycles = [cycle for _, cycle in requests]
+        name = f"job {spec.index}"
+
+        def step_cycle(step):
+            return spec.first_cycle if step < 0 else cycles[step]
+
+        def resident(plane, row, cycle, lag):
+            stay = model.residency.get((plane, row))
+            if stay is None or cycle < step_cycle(stay.enter):
+                return False
+            return stay.leave is None or cycle <= cycles[stay.leave] + lag
+
+        # Header rows: rows of the window only, once each
+        rows_read = {}
+        for access in reads:
+            if access.kind != "header_row":
+                continue
+            key = (access.plane, access.row)
+            rows_read[key] = rows_read.get(key, 0) + 1
+            if access.row >= model.heights()[access.plane]:
+                self.error(f"{name}: header row {key} read at cycle {access.cycle} lies outside the frame")
+            elif key not in model.residency:
+                self.error(f"{name}: header row {key} read at cycle {access.cycle}, a row that never enters "
+                           "the window")
+            elif model.residency[key].leave is not None and \
+                    access.cycle > cycles[model.residency[key].leave] + RETIRE_LAG:
+                self.error(f"{name}: header row {key} read at cycle {access.cycle}, after the row left the window")
+        for key, count in rows_read.items():
+            if count > 1:
+                self.error(f"{name}: header row {key} read {count} times")
+
+        # Miss header lines follow a request of one of their tiles
+        for access in reads:
+            if access.kind == "header_line":
+                tiles = {(access.plane, access.row, access.col + h) for h in range(8)}
+                if not any(tile in tiles and cycle < access.cycle for tile, cycle in requests):
+                    self.error(f"{name}: miss header read of plane {access.plane} row {access.row} "
+                               f"cols {access.col} to {access.col + 7} at cycle {access.cycle} with no request")
+
+        # Record reads: length from the header, one fill per residency, and
+        # every other read after a request of its own
+        by_tile = {}
+        for access in reads:
+            if access.kind == "record":
+                by_tile.setdefault((access.plane, access.row, access.col), []).append(access)
+        request_cycles = {}
+        for tile, cycle in requests:
+            request_cycles.setdefault(tile, []).append(cycle)
+        fills = []
+        misses = 0
+        spec.faulted_reads = 0
+        for tile, accesses in sorted(by_tile.items()):
+            if tile in spec.faulted:
+                spec.faulted_reads += len(accesses)
+                continue
+            count = spec.sectors.get(tile)
+            if count is None:
+                self.error(f"{name}: record of tile {tile} read at cycle {accesses[0].cycle} with no valid header")
+                continue
+            for access in accesses:
+                if access.beats() != 2 * count:
+                    self.error(f"{name}: record of tile {tile} read with {access.beats()} beats at cycle "
+                               f"{access.cycle}, the header gives {count} sectors")
+            fill = next((a for a in sorted(accesses, key=lambda a: a.cycle)
+                         if resident(tile[0], tile[1], a.cycle, RETIRE_LAG)), None)
+            if fill is not None:
+                fills.append((fill, tile, count))
+            needing = sorted(a.cycle for a in accesses if a is not fill)
+            before = sorted(request_cycles.get(tile, []))
+            for rank, cycle in enumerate(needing, 1):
+                if sum(1 for c in before if c < cycle) < rank:
+                    self.error(f"{name}: tile {tile} record read {len(accesses)} times (cycles "
+                               f"{', '.join(str(a.cycle) for a in accesses)}) with "
+                               f"{len(before)} requests, more than one fill and one read per miss")
+                    break
+            misses += len(needing)
+        spec.min_misses = misses
+        spec.fills = len(fills)
+
+        # Region: sectors of the fills of rows still in the window never
+        # exceed the plane's region
+        for plane in tiering.PLANES:
+            live = []
+            for cycle, tile, count in sorted((fill.cycle, tile, count) for fill, tile, count in fills
+                                             if tile[0] == plane):
+                live = [entry for entry in live if resident(plane, entry[0][1], cycle, 0)] + [(tile, count)]
+                held = sum(count for _, count in live)
+                if held > model.region[plane]:
+                    self.error(f"{name}: plane {plane} holds {held} sectors of window rows after the fill at "
+                               f"cycle {cycle}, its region has {model.region[plane]}")
+                    break
+
+        self.check_settle(spec, model, requests, by_tile)
+        if spec.hit_latency:
+            landed = {tile: fill.cycle for fill, tile, _ in fills}
+            self.check_hit_latency(spec, codec, landed, resident)
+        self.notes.append(
+            f"{name}: {len(requests)} tile requests, window first rows luma {model.windows[0].first} chroma "
+            f"{model.windows[1].first}, {sum(len(range(s.retired.start, s.retired.stop)) for s in model.steps)} "
+            f"rows retired, {len(rows_read)} header rows read of {len(model.residency)} entered, "
+            f"{len(fills)} fills, {misses} record reads beyond the fills")
+
+    def check_settle(self, spec, model, requests, by_tile):
+        """After a codec pause long enough, every tile of the window that
+        fits in the region has been read."""
+        name = f"job {spec.index}"
+        replay = tiering.JobTiering(spec.width_tiles, spec.height_rows, spec.window, spec.luma_sectors, spec.sectors)
+        edges = [spec.first_cycle] + [cycle for _, cycle in requests] + [None]
+        checked = 0
+        for index in range(len(edges) - 1):
+            if index > 0:
+                replay.request(*requests[index - 1][0])
+            start, end = edges[index], edges[index + 1]
+            if end is None:
+                break
+            if end - start < self.settle_base:
+                continue
+            for plane in tiering.PLANES:
+                tiles = [tile for tile in replay.fill_prefix(plane) if tile not in spec.faulted]
+                beats = sum(2 * spec.sectors[tile] for tile in tiles) + 8 * model.windows[plane].rows
+                if end - start < self.settle_base + 2 * beats:
+                    continue
+                checked += 1
+                missing = [tile for tile in tiles
+                           if not any(a.cycle < end for a in by_tile.get(tile, []))]
+                if missing:
+                    self.error(f"{name}: after a pause from cycle {start} to {end}, {len(missing)} tiles of "
+                               f"the plane {plane} window at row {replay.windows[plane].first} were never read, "
+                               f"first {missing[0]}")
+        spec.settle_checks = checked
+
+    def check_hit_latency(self, spec, codec, landed, resident):
+        """First-beat latency of the reads that the model knows are ring hits:
+        every tile filled long before the read and its row still in the
+        window."""
+        name = f"job {spec.index}"
+        latencies = []
+        for _, cycle, plane, row, col, tiles, latency in codec:
+            if latency is None:
+                self.error(f"{name}: codec read at cycle {cycle} has no first beat in the trace")
+                continue
+            tiles_in = [(plane, row, col + t) for t in range(tiles)]
+            if all(landed.get(tile, cycle) <= cycle - LANDED and resident(plane, row, cycle, 0) for tile in tiles_in):
+                latencies.append(latency)
+        if not latencies:
+            self.error(f"{name}: no ring hit to measure")
+            return
+        latencies.sort()
+        p99 = latencies[min(len(latencies) - 1, int(0.99 * len(latencies)))]
+        mean = sum(latencies) / len(latencies)
+        worst, limit99 = spec.hit_latency
+        self.notes.append(f"{name}: ring-hit first-beat latency n={len(latencies)} mean={mean:.1f} p99={p99} "
+                          f"worst={latencies[-1]} (limits {worst} worst, {limit99} p99)")
+        if latencies[-1] > worst:
+            self.error(f"{name}: ring-hit first-beat latency worst {latencies[-1]} cycles, {worst} allowed")
+        if p99 > limit99:
+            self.error(f"{name}: ring-hit first-beat latency p99 {p99} cycles, {limit99} allowed")
+
+    # Counters
+
+    def check_counters(self, jobs, reads, writes, codec):
+        record_writes = [a for a in writes if is_record_write(a, jobs)]
+        records = [a for a in reads if a.kind == "record"]
+        headers = [a for a in reads if a.kind in ("header_row", "header_line")]
+        events = {
+            "SECTORS_WRITTEN": [(a.cycle, a.beats() // 2) for a in record_writes],
+            "SECTORS_READ": [(a.cycle, a.beats() // 2) for a in records],
+            "RECORD_READS": [(a.cycle, 1) for a in records],
+            "HEADER_READS": [(a.cycle, 1) for a in headers],
+        }
+        previous = None
+        for spec in sorted(jobs, key=lambda spec: spec.index):
+            snapshot = self.trace.counters.get(spec.index)
+            name = f"job {spec.index}"
+            if snapshot is None or len(snapshot) != len(COUNTERS):
+                self.error(f"{name}: counters not read at the job end")
+                previous = None
+                continue
+            for counter, stream in events.items():
+                cycle, value = snapshot[counter]
+                low = sum(n for c, n in stream if c <= cycle - COUNT_LAG)
+                high = sum(n for c, n in stream if c <= cycle)
+                if not low <= value <= high:
+                    self.error(f"{name}: {counter} reads {value} at cycle {cycle}, the DRAM trace gives "
+                               f"{low}" + ("" if low == high else f" to {high}"))
+
+            # Tile requests of this job and the ones before it are all
+            # counted, later ones only when their AR came first
+            cycle = min(c for c, _ in snapshot.values())
+            done_tiles = sum(e[5] for e in codec if 0 <= e[0] <= spec.index)
+            later = sum(e[5] for e in codec if e[0] > spec.index and e[1] <= cycle)
+            total = sum(snapshot[c][1] for c in ("TILES_HIT", "TILES_MERGED", "TILES_MISSED", "TILES_FAULTED"))
+            if not done_tiles <= total <= done_tiles + later:
+                self.error(f"{name}: TILES_HIT + TILES_MERGED + TILES_MISSED + TILES_FAULTED is {total}, "
+                           f"{done_tiles} tile requests" + (f" and up to {later} of the next job" if later else ""))
+
+            # Sectors written by the job's own plan
+            if spec.exact_writes:
+                own = sum(a.beats() // 2 for a in record_writes
+                          if any(0 <= a.address - spec.target_bases[2 + p] < DATA_SPAN for p in tiering.PLANES)
+                          and spec.start <= a.cycle <= spec.end)
+                if own != spec.target_sectors:
+                    self.error(f"{name}: {own} sectors of record writes, the model's records have "
+                               f"{spec.target_sectors}")
+
+            # Classification of this job's requests, when no request of the
+            # next job can be in either snapshot
+            clean = later == 0 and (previous is None or previous[1])
+            if clean and spec.model is not None:
+                delta = {c: snapshot[c][1] - (previous[0][c][1] if previous else 0) for c in COUNTERS.values()}
+                bounds = spec.model.counter_bounds()
+                requested = spec.model.requests_by_tile()
+                faulted_requests = sum(n for tile, n in requested.items()
+                                       if tile in spec.faulted or spec.sectors.get(tile) is None)
+                hit_merge = delta["TILES_HIT"] + delta["TILES_MERGED"]
+                miss_fault = delta["TILES_MISSED"] + delta["TILES_FAULTED"]
+                checks = [
+                    ("TILES_HIT + TILES_MERGED", hit_merge, 0, bounds["TILES_HIT+TILES_MERGED"][1]),
+                    ("TILES_MISSED + TILES_FAULTED", miss_fault, bounds["TILES_MISSED+TILES_FAULTED"][0],
+                     len(spec.model.steps)),
+                    ("TILES_FAULTED", delta["TILES_FAULTED"], 0, faulted_requests),
+                    ("TILES_MISSED", delta["TILES_MISSED"], 0 if spec.faulted else spec.min_misses,
+                     len(spec.model.steps)),
+                    ("RECORD_READS", delta["RECORD_READS"], 0, spec.fills + delta["TILES_MISSED"] + spec.faulted_reads),
+                ]
+                for counter, value, low, high in checks:
+                    if not low <= value <= high:
+                        self.error(f"{name}: {counter} added {value}, the model allows {low} to {high}")
+            previous = (snapshot, later == 0)

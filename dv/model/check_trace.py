@@ -1,0 +1,105 @@
+#!/usr/bin/env python3
+"""DRAM read trace and counters of a top-level run against the tiering model."""
+
+import argparse
+import json
+import os
+import sys
+
+sys.dont_write_bytecode = True
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from bdn_model import codec, dram, readtrace, tiering  # noqa: E402
+
+
+def read_headers(path, bases, width_tiles, heights):
+    """Headers of a frame from an expected-image or preload file. A header
+    that is listed as invalid reads as zero, and one that depends on whether
+    a repeated tile was accepted is None."""
+    wanted = {}
+    for plane in tiering.PLANES:
+        for row in range(heights[plane]):
+            for col in range(width_tiles):
+                address = dram.header_address(bases[plane], row, col)
+                wanted[address] = (plane, row, col, 0)
+                wanted[address + 1] = (plane, row, col, 1)
+    values = {}
+    unknown = set()
+    with open(path) as source:
+        for line in source:
+            fields = line.split()
+            if len(fields) != 3 or fields[0] == "N":
+                continue
+            address = int(fields[1], 16)
+            if address not in wanted:
+                continue
+            plane, row, col, half = wanted[address]
+            if fields[0] in ("R", "X"):
+                unknown.add((plane, row, col))
+            elif fields[0] == "I":
+                values[(plane, row, col, 0)] = 0
+                values[(plane, row, col, 1)] = 0
+            else:
+                values[(plane, row, col, half)] = int(fields[2], 16)
+    headers = {}
+    for plane in tiering.PLANES:
+        for row in range(heights[plane]):
+            for col in range(width_tiles):
+                tile = (plane, row, col)
+                headers[tile] = None if tile in unknown else \
+                    values.get(tile + (0,), 0) | values.get(tile + (1,), 0) << 8
+    return headers, unknown
+
+
+def load_spec(entry):
+    width, height = entry["width_tiles"], entry["height_rows"]
+    heights = (height, height // 2)
+    reference_bases = [dram.PlaneBases(entry["reference_bases"][p], entry["reference_bases"][2 + p])
+                       for p in tiering.PLANES]
+    headers, unknown = read_headers(entry["reference_image"], reference_bases, width, heights)
+    sectors = tiering.sectors_from_headers(headers, entry["reference_tag"], entry["depth"])
+    target_bases = [dram.PlaneBases(entry["target_bases"][p], entry["target_bases"][2 + p]) for p in tiering.PLANES]
+    target_headers, _ = read_headers(entry["target_image"], target_bases, width, heights)
+    target_sectors = sum(codec.parse_header(h)["sectors"] for h in target_headers.values()
+                         if h and codec.parse_header(h)["mode"] != codec.MODE_INVALID)
+    faulted = {tuple(tile) for tile in entry["faulted"]} | unknown
+    return readtrace.JobSpec(entry["index"], entry["depth"], width, height, tuple(entry["window"]),
+                             entry["luma_sectors"], tuple(entry["reference_bases"]), tuple(entry["target_bases"]),
+                             sectors, target_sectors, entry["exact_writes"], faulted,
+                             tuple(entry["hit_latency"]) if entry.get("hit_latency") else None)
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("folder", help="case folder with tiering.json and trace.txt")
+    args = parser.parse_args(argv)
+
+    with open(os.path.join(args.folder, "tiering.json")) as source:
+        settings = json.load(source)
+    path = os.path.join(args.folder, "trace.txt")
+    if not os.path.exists(path):
+        print(f"FAIL tiering: no trace {path}")
+        return 1
+    with open(path) as source:
+        trace = readtrace.parse_trace(source)
+    specs = [load_spec(entry) for entry in settings["jobs"]]
+    checker = readtrace.Checker(specs, trace, counters=settings["counters"])
+    checker.run()
+    for spec in specs:
+        if spec.index not in trace.done:
+            checker.error(f"job {spec.index}: no end in the trace")
+    for note in checker.notes:
+        print(f"[tiering] {note}")
+    if not settings["counters"]:
+        print("[tiering] counters not checked (switched off in the case)")
+    for text in checker.errors[:40]:
+        print(f"[tiering] ERROR {text}")
+    if checker.errors:
+        print(f"FAIL tiering: {len(checker.errors)} mismatches with the tiering model")
+        return 1
+    print(f"PASS tiering: {len(trace.reads)} DRAM reads, {len(trace.codec)} codec reads")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

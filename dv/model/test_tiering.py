@@ -1,0 +1,326 @@
+#!/usr/bin/env python3
+"""Self-checks of the tiering model and the read trace checker."""
+
+import os
+import sys
+import unittest
+
+sys.dont_write_bytecode = True
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from bdn_model import readtrace, tiering  # noqa: E402
+
+WIDTH = 4
+HEIGHT = 16
+
+
+def uniform_sectors(count=2, width=WIDTH, height=HEIGHT):
+    return {(plane, row, col): count for plane, rows in ((0, height), (1, height // 2))
+            for row in range(rows) for col in range(width)}
+
+
+def job(window=(4, 1, 2, 0), sectors=None, luma_sectors=4096):
+    return tiering.JobTiering(WIDTH, HEIGHT, window, luma_sectors, sectors or uniform_sectors())
+
+
+class WindowTest(unittest.TestCase):
+    def test_advance_keeps_trailing_rows(self):
+        window = tiering.Window(4, 1, HEIGHT)
+        self.assertEqual(list(window.request(0)), [])
+        self.assertEqual(list(window.request(1)), [])
+        self.assertEqual(window.first, 0)
+        self.assertEqual(list(window.request(3)), [0, 1])
+        self.assertEqual(window.first, 2)
+        self.assertEqual(list(window.span()), [2, 3, 4, 5])
+
+    def test_reads_above_and_inside(self):
+        window = tiering.Window(4, 2, HEIGHT)
+        window.request(5)
+        self.assertEqual(window.first, 0)
+        window.request(3)
+        self.assertEqual((window.first, window.below), (1, 0))
+        window.request(0)
+        self.assertEqual(window.first, 1)
+
+    def test_skip_on_fourth_read_below(self):
+        window = tiering.Window(4, 1, HEIGHT)
+        for row in (10, 11, 12):
+            self.assertEqual(list(window.request(row)), [])
+        self.assertEqual(window.below, 3)
+        retired = window.request(13)
+        self.assertEqual(list(retired), [0, 1, 2, 3])
+        self.assertEqual((window.first, window.below), (12, 0))
+
+    def test_read_inside_clears_count_and_above_keeps_it(self):
+        window = tiering.Window(4, 1, HEIGHT)
+        window.request(9)
+        window.request(9)
+        window.request(2)
+        self.assertEqual(window.first, 1)
+        self.assertEqual(window.below, 0)
+        for row in (9, 9, 9):
+            window.request(row)
+        window.first = 2
+        window.request(0)
+        self.assertEqual(window.below, 3)
+        window.request(9)
+        self.assertEqual(window.first, 8)
+
+    def test_window_clipped_at_frame_bottom(self):
+        window = tiering.Window(4, 1, HEIGHT)
+        for row in range(HEIGHT):
+            window.request(row)
+        self.assertEqual(window.first, HEIGHT - 2)
+        self.assertEqual(list(window.span()), [HEIGHT - 2, HEIGHT - 1])
+
+    def test_zero_trailing_rows(self):
+        window = tiering.Window(2, 0, 8)
+        self.assertEqual(list(window.request(1)), [0])
+        self.assertEqual(window.first, 1)
+
+    def test_bad_settings(self):
+        with self.assertRaises(ValueError):
+            tiering.Window(4, 4, HEIGHT)
+        with self.assertRaises(ValueError):
+            tiering.Window(4, 1, HEIGHT).request(HEIGHT)
+
+
+class JobTest(unittest.TestCase):
+    def test_skipped_rows_never_enter(self):
+        model = job().run([(0, 14, 0)] * 4)
+        self.assertEqual(model.windows[0].first, 13)
+        self.assertEqual(model.entered_rows(0), [0, 1, 2, 3, 13, 14, 15])
+        self.assertEqual(model.residency[(0, 0)].leave, 3)
+        self.assertEqual(model.residency[(0, 13)].enter, 3)
+
+    def test_planes_are_independent(self):
+        model = job().run([(1, 7, 0)] * 4 + [(0, 1, 0)])
+        self.assertEqual(model.windows[1].first, 7)
+        self.assertEqual(model.windows[0].first, 0)
+        self.assertEqual(model.outside_requests(), 3)
+
+    def test_sectors_freed_as_rows_retire(self):
+        model = job()
+        requests = [(0, row, col) for row in range(HEIGHT) for col in range(WIDTH)]
+        model.run(requests)
+        freed = sum(model.freed(0))
+        entered = sum(model.row_sectors(0, row) for row in model.entered_rows(0))
+        self.assertEqual(freed + model.leaked()[0], entered)
+        self.assertEqual(model.occupancy(0), 2 * WIDTH * 2)
+        self.assertEqual(model.occupancy(1), 2 * WIDTH * 2)
+
+    def test_invalid_tiles_hold_nothing(self):
+        sectors = uniform_sectors(3)
+        sectors[(0, 0, 1)] = None
+        model = job(sectors=sectors)
+        self.assertEqual(model.row_sectors(0, 0), 9)
+        self.assertNotIn((0, 0, 1), model.fill_prefix(0))
+
+    def test_fill_prefix_stops_at_region(self):
+        model = job(window=(4, 1, 2, 0), sectors=uniform_sectors(5), luma_sectors=64)
+        tiles = model.fill_prefix(0)
+        self.assertEqual(len(tiles), 12)
+        self.assertEqual(tiles[-1], (0, 2, 3))
+        self.assertEqual(len(model.fill_prefix(1)), 8)
+
+    def test_counter_bounds(self):
+        model = job().run([(0, 0, 0), (0, 0, 0), (0, 12, 1)])
+        bounds = model.counter_bounds()
+        self.assertEqual(bounds["TILES"], (3, 3))
+        self.assertEqual(bounds["TILES_MISSED+TILES_FAULTED"][0], 1)
+        self.assertEqual(bounds["TILES_HIT+TILES_MERGED"][1], 2)
+
+    def test_sectors_from_headers(self):
+        from bdn_model import codec
+        headers = {(0, 0, 0): codec.make_header(codec.MODE_COMPRESSED, 3, 7), (0, 0, 1): 0,
+                   (0, 0, 2): codec.make_header(codec.MODE_RAW, 5, 8)}
+        sectors = tiering.sectors_from_headers(headers, 7, 8)
+        self.assertEqual(sectors, {(0, 0, 0): 3, (0, 0, 1): None, (0, 0, 2): None})
+
+
+# Synthetic traces for the checker
+
+LUMA_HEADER = 0x1000_0000
+CHROMA_HEADER = 0x1010_0000
+LUMA_DATA = 0x2000_0000
+CHROMA_DATA = 0x3000_0000
+TARGET = (0x4000_0000, 0x4010_0000, 0x5000_0000, 0x6000_0000)
+
+
+def spec(window=(4, 1, 2, 0), luma_sectors=4096, sectors=None):
+    return readtrace.JobSpec(0, 8, WIDTH, HEIGHT, window, luma_sectors,
+                             (LUMA_HEADER, CHROMA_HEADER, LUMA_DATA, CHROMA_DATA), TARGET,
+                             sectors or uniform_sectors(), 0, False, set())
+
+
+class TraceBuilder:
+    def __init__(self):
+        self.lines = ["arm 0 10"]
+        self.cycle = 100
+
+    def header_row(self, plane, row):
+        base = (LUMA_HEADER, CHROMA_HEADER)[plane]
+        self.lines.append(f"R {self.cycle} {base + 128 * row:010x} 7 1")
+        self.cycle += 10
+
+    def record(self, plane, row, col, beats=4):
+        base = (LUMA_DATA, CHROMA_DATA)[plane]
+        self.lines.append(f"R {self.cycle} {base + 16384 * row + 256 * col:010x} {beats - 1} 2")
+        self.cycle += 10
+
+    def fill_window(self, plane, rows):
+        for row in rows:
+            self.header_row(plane, row)
+            for col in range(WIDTH):
+                self.record(plane, row, col)
+
+    def request(self, plane, row, col, tiles=1, gap=10):
+        self.cycle += gap
+        self.lines.append(f"C 0 {self.cycle} {plane} {row} {col} {tiles}")
+        self.cycle += 10
+
+    def done(self, counters=None):
+        self.cycle += 100
+        self.lines.append(f"done 0 {self.cycle}")
+        for offset, name in readtrace.COUNTERS.items():
+            if counters is not None:
+                self.lines.append(f"K 0 {self.cycle + 2} {offset:03x} {counters.get(name, 0):08x}")
+
+    def check(self, job_spec=None, counters=False):
+        checker = readtrace.Checker([job_spec or spec()], readtrace.parse_trace(self.lines), counters=counters)
+        checker.run()
+        return checker.errors
+
+
+def clean_trace():
+    trace = TraceBuilder()
+    trace.fill_window(0, range(4))
+    trace.fill_window(1, range(2))
+    for col in range(WIDTH):
+        trace.request(0, 1, col)
+    trace.request(0, 2, 0, WIDTH)
+    trace.fill_window(0, [4])
+    return trace
+
+
+class CheckerTest(unittest.TestCase):
+    def test_clean_trace(self):
+        trace = clean_trace()
+        trace.done()
+        self.assertEqual(trace.check(), [])
+
+    def test_second_fill_while_resident(self):
+        trace = clean_trace()
+        trace.record(0, 3, 3)
+        trace.done()
+        errors = trace.check()
+        self.assertEqual(len(errors), 1)
+        self.assertIn("tile (0, 3, 3) record read 2 times", errors[0])
+
+    def test_second_read_after_a_request_is_a_miss(self):
+        trace = clean_trace()
+        trace.request(0, 3, 1)
+        trace.record(0, 3, 1)
+        trace.done()
+        self.assertEqual(trace.check(), [])
+
+    def test_header_row_never_in_window(self):
+        trace = clean_trace()
+        trace.header_row(0, 9)
+        trace.done()
+        self.assertIn("header row (0, 9)", " ".join(trace.check()))
+
+    def test_header_row_twice(self):
+        trace = clean_trace()
+        trace.header_row(0, 3)
+        trace.done()
+        self.assertIn("read 2 times", " ".join(trace.check()))
+
+    def test_record_of_retired_row(self):
+        trace = clean_trace()
+        trace.cycle += 200
+        trace.record(0, 0, 2)
+        trace.done()
+        self.assertIn("tile (0, 0, 2)", " ".join(trace.check()))
+
+    def test_record_length_from_header(self):
+        trace = clean_trace()
+        trace.request(0, 4, 2)
+        trace.record(0, 4, 2, beats=6)
+        trace.done()
+        self.assertIn("6 beats", " ".join(trace.check()))
+
+    def test_miss_header_needs_request(self):
+        trace = clean_trace()
+        trace.lines.append(f"R {trace.cycle} {LUMA_HEADER + 128 * 12:010x} 0 3")
+        trace.done()
+        self.assertIn("miss header read", " ".join(trace.check()))
+
+    def test_region_overflow(self):
+        trace = TraceBuilder()
+        trace.fill_window(0, range(4))
+        trace.done()
+        errors = trace.check(spec(luma_sectors=24))
+        self.assertIn("region has 24", " ".join(errors))
+
+    def test_window_stuck_after_pause(self):
+        trace = TraceBuilder()
+        trace.fill_window(0, range(4))
+        trace.fill_window(1, range(2))
+        trace.request(0, 3, 0, WIDTH)
+        trace.request(0, 4, 0, WIDTH, gap=5000)
+        trace.done()
+        errors = trace.check()
+        self.assertIn("never read", " ".join(errors))
+        trace = TraceBuilder()
+        trace.fill_window(0, range(4))
+        trace.fill_window(1, range(2))
+        trace.request(0, 3, 0, WIDTH)
+        trace.fill_window(0, range(4, 6))
+        trace.request(0, 4, 0, WIDTH, gap=5000)
+        trace.done()
+        self.assertEqual(trace.check(), [])
+
+    def test_skip_restarts_prefetch(self):
+        trace = TraceBuilder()
+        trace.fill_window(0, range(4))
+        trace.fill_window(1, range(2))
+        trace.request(0, 12, 0, WIDTH)
+        trace.fill_window(0, range(11, 15))
+        trace.done()
+        self.assertEqual(trace.check(), [])
+        trace.header_row(0, 6)
+        self.assertIn("header row (0, 6)", " ".join(trace.check()))
+
+    def test_counters(self):
+        sectors = 2 * (4 * WIDTH + 2 * WIDTH + WIDTH)
+        good = {"SECTORS_READ": sectors, "RECORD_READS": 7 * WIDTH, "HEADER_READS": 7, "TILES_HIT": 2 * WIDTH}
+        trace = clean_trace()
+        trace.done(good)
+        self.assertEqual(trace.check(counters=True), [])
+        for name, value in (("SECTORS_READ", sectors + 1), ("HEADER_READS", 6), ("TILES_HIT", 2 * WIDTH - 1)):
+            trace = clean_trace()
+            trace.done(dict(good, **{name: value}))
+            errors = trace.check(counters=True)
+            self.assertEqual(len(errors), 1, (name, errors))
+        trace = clean_trace()
+        trace.done(dict(good, TILES_HIT=0, TILES_MISSED=2 * WIDTH))
+        self.assertEqual(trace.check(counters=True), [])
+
+    def test_counters_missing(self):
+        trace = clean_trace()
+        trace.done()
+        self.assertIn("counters not read", " ".join(trace.check(counters=True)))
+
+    def test_reset_splits_jobs(self):
+        trace = clean_trace()
+        trace.lines.append(f"reset {trace.cycle}")
+        trace.cycle += 100
+        trace.lines.append(f"arm 0 {trace.cycle}")
+        trace.fill_window(0, range(4))
+        trace.done()
+        self.assertEqual(trace.check(), [])
+
+
+if __name__ == "__main__":
+    unittest.main()
