@@ -59,8 +59,21 @@ Test                    What it checks
                         response of a frame with no job armed
 ``reset_traffic``       Reset with reads, writes and fills outstanding, then an
                         AR, an AW and an APB access in the first cycle after it
+``region_full``         A luma region that holds two rows of the window while
+                        chroma prefetches its whole window
+``miss_run``            Reads outside the windows only, with runs of three reads
+                        below them that must not move them
+``advance_queue``       Window advances with reads queued behind them
+``intra_skip``          A skip far down a 64x2048 frame, then ring hits again,
+                        with their first-beat latency
 ``perf_p010``           A 1920x1088 P010 frame with DRAM latency 100 to 250
 ======================  =========================================================
+
+After every top-level run, the DRAM read trace and the counters read at each
+job end are checked against the tiering model in ``dv/model``: the windows that
+the codec's reads give, the header rows and records that may be read while a
+row is in its window, the region's sectors, and the counter values or bounds
+that do not depend on timing.
 
 Unit runs are listed by their benches' ``run.sh`` scripts in ``dv/unit``.
 

@@ -294,7 +294,8 @@ class Checker:
             f"{name}: {len(requests)} tile requests, window first rows luma {model.windows[0].first} chroma "
             f"{model.windows[1].first}, {sum(len(range(s.retired.start, s.retired.stop)) for s in model.steps)} "
             f"rows retired, {len(rows_read)} header rows read of {len(model.residency)} entered, "
-            f"{len(fills)} fills, {misses} record reads beyond the fills")
+            f"{len(fills)} fills, {misses} record reads beyond the fills, {spec.settle_checks} pauses long "
+            "enough to check the fill")
 
     def check_settle(self, spec, model, requests, by_tile):
         """After a codec pause long enough, every tile of the window that
@@ -331,6 +332,7 @@ class Checker:
         window."""
         name = f"job {spec.index}"
         latencies = []
+        others = []
         for _, cycle, plane, row, col, tiles, latency in codec:
             if latency is None:
                 self.error(f"{name}: codec read at cycle {cycle} has no first beat in the trace")
@@ -338,6 +340,8 @@ class Checker:
             tiles_in = [(plane, row, col + t) for t in range(tiles)]
             if all(landed.get(tile, cycle) <= cycle - LANDED and resident(plane, row, cycle, 0) for tile in tiles_in):
                 latencies.append(latency)
+            elif latency is not None:
+                others.append(latency)
         if not latencies:
             self.error(f"{name}: no ring hit to measure")
             return
@@ -346,7 +350,8 @@ class Checker:
         mean = sum(latencies) / len(latencies)
         worst, limit99 = spec.hit_latency
         self.notes.append(f"{name}: ring-hit first-beat latency n={len(latencies)} mean={mean:.1f} p99={p99} "
-                          f"worst={latencies[-1]} (limits {worst} worst, {limit99} p99)")
+                          f"worst={latencies[-1]} (limits {worst} worst, {limit99} p99), other reads n={len(others)} "
+                          f"worst={max(others, default=0)}")
         if latencies[-1] > worst:
             self.error(f"{name}: ring-hit first-beat latency worst {latencies[-1]} cycles, {worst} allowed")
         if p99 > limit99:

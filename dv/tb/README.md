@@ -53,6 +53,14 @@ AW order. For each job it reports the first-beat and last-beat read latency,
 the AW-to-B latency, the one-point delay variation of tile arrivals and the
 sample rates.
 
+The trace in `bdn_tb_trace.svh` writes `trace.txt` into the case folder: every
+DRAM read and write address handshake, every codec read with its job and the
+first beat of each codec read, the cycles at which each job was armed and seen
+complete, resets, and the counters 0x140 to 0x15C read over APB at each job end.
+After a passing simulation `run.sh` runs `dv/model/check_trace.py` on it, and
+any mismatch with the tiering model fails the test. The rules it holds are in
+the read path section of `doc/architecture.rst`.
+
 Bound checkers in `checkers/` hold the handshake rules of both AXI ports and
 of APB: valid held until ready, payload stable while stalled, WLAST and RLAST
 on the right beat, known valids, and every valid low in reset.
@@ -74,6 +82,10 @@ on the right beat, known valids, and every valid low in reset.
 | `late_write_response` | Record write responses held past the write timeout, one while its retry is outstanding and one until its record entry is reused, then a record write that gets SLVERR twice, then the frame read back | Headers after their data, the failed tile's header invalid, `write_timeout` and `write_error` faults with the right tiles and recovered flags, the failed tile read back concealed with a `header` fault |
 | `rejected_burst` | Four-tile write burst whose last tile misses a strobe, then the frame read back, then a three-tile burst rejected the same way at 10 bits | All four headers invalid, one `partial_write` fault, the four tiles read back concealed with `header` faults |
 | `job_switch_late` | Prefetch fills at the edge of the read timeout and past it (one past two timeout periods), with the job switch before the late data arrives, and the next job's reference at the same tiles and tag | Timed-out tiles concealed with `read_timeout` faults, every read of the next job correct, `STALE_COUNT` 3 |
+| `region_full` | A 64-sector luma region against a 16-row window while chroma prefetches freely, raster reads with pauses, then the planes swapped at 10 bits | Tiering check: no region overflow, the window's raster prefix filled after each pause |
+| `miss_run` | Reads above the advanced windows and runs of three reads below them | Every read outside the windows misses, no window skips |
+| `advance_queue` | Rows read with no gap and slow RREADY, each followed by a read of a row the advance may have retired, at 8 and 10 bits | Tiering check with reads queued behind every advance |
+| `intra_skip` | Isolated hits at the top of a 64x2048 frame, four reads far below both windows, then hits in the moved windows, at 8 and 10 bits | Ring-hit first-beat latency at most 24 cycles, 40 at the 99th percentile, rows in between never read |
 | `perf_p010` | 1920x1088 P010 frame written at full rate, then read back at full rate | At least 3.8 samples per clock compressing and 7.2 decompressing |
 
 Every test also checks the ID register, the active copy of each descriptor,
@@ -107,8 +119,12 @@ model:
 | `faults` | Expected fault records as plane, row, first and last column, cause and recovered flag (-1 for either). Rejected bursts add their `partial_write` record themselves |
 | `conceal_tiles` | Reference tiles that read back as the concealment values |
 | `check_write_counts` | Compare the number of record writes per slot with the plan |
+| `read_steps` | An explicit read plan (read pattern `plan`): `["rows", plane, first, last, wait]`, `["tile", plane, row, col, tiles, wait, idle]` and `["pause", cycles]` |
+| `check_hit_latency` | Worst and 99th percentile first-beat latency of the reads that the tiering model knows are ring hits |
 
-`expect_stale` at the top of a case gives the expected `STALE_COUNT`. A
+`expect_stale` at the top of a case gives the expected `STALE_COUNT`, and
+`counters` (on unless set to false) reads and checks the bandwidth and tile
+counters at each job end. A
 missing strobe is placed in the last beat of its tile. A rejected tile's
 header must read as invalid (mode zero, even parity) and its slot is not
 compared, because the records of a rejected burst may reach DRAM before the
