@@ -307,6 +307,31 @@ class CheckerTest(unittest.TestCase):
         trace.done(dict(good, TILES_HIT=0, TILES_MISSED=2 * WIDTH))
         self.assertEqual(trace.check(counters=True), [])
 
+    def test_record_write_sectors(self):
+        job_spec = spec()
+        job_spec.exact_writes = True
+        job_spec.target_sectors = 5
+        trace = clean_trace()
+        trace.lines.append(f"W {trace.cycle} {TARGET[2]:010x} 5 0")
+        trace.lines.append(f"W {trace.cycle + 1} {TARGET[3] + 256:010x} 3 1")
+        trace.done()
+        self.assertEqual(trace.check(job_spec), [])
+        job_spec.target_sectors = 4
+        self.assertIn("sectors of record writes", " ".join(trace.check(job_spec)))
+
+    def test_hit_latency(self):
+        job_spec = spec()
+        job_spec.hit_latency = (24, 40)
+        trace = TraceBuilder()
+        trace.fill_window(0, range(4))
+        trace.fill_window(1, range(2))
+        trace.request(0, 0, 0, gap=1000)
+        trace.lines.append(f"B {trace.cycle + 10}")
+        trace.request(0, 0, 1, gap=100)
+        trace.lines.append(f"B {trace.cycle + 30}")
+        trace.done()
+        self.assertIn("worst 40 cycles", " ".join(trace.check(job_spec)))
+
     def test_counters_missing(self):
         trace = clean_trace()
         trace.done()

@@ -175,6 +175,8 @@ class Checker:
             for spec in sorted(jobs, key=lambda spec: spec.index):
                 self.check_job(spec, [a for a in reads if a.job == spec.index],
                                [c for c in codec if c[0] == spec.index])
+            for spec in jobs:
+                self.check_writes(spec, writes)
             if self.counters:
                 self.check_counters(jobs, reads, writes, codec)
         return not self.errors
@@ -357,6 +359,18 @@ class Checker:
         if p99 > limit99:
             self.error(f"{name}: ring-hit first-beat latency p99 {p99} cycles, {limit99} allowed")
 
+    def check_writes(self, spec, writes):
+        """Sectors of the job's record writes against the model's records,
+        when every tile is written once and no write is retried."""
+        if not spec.exact_writes:
+            return
+        own = sum(a.beats() // 2 for a in writes
+                  if any(0 <= a.address - spec.target_bases[2 + p] < DATA_SPAN for p in tiering.PLANES)
+                  and spec.start <= a.cycle <= spec.end)
+        if own != spec.target_sectors:
+            self.error(f"job {spec.index}: {own} sectors of record writes, the model's records have "
+                       f"{spec.target_sectors}")
+
     # Counters
 
     def check_counters(self, jobs, reads, writes, codec):
@@ -394,15 +408,6 @@ class Checker:
             if not done_tiles <= total <= done_tiles + later:
                 self.error(f"{name}: TILES_HIT + TILES_MERGED + TILES_MISSED + TILES_FAULTED is {total}, "
                            f"{done_tiles} tile requests" + (f" and up to {later} of the next job" if later else ""))
-
-            # Sectors written by the job's own plan
-            if spec.exact_writes:
-                own = sum(a.beats() // 2 for a in record_writes
-                          if any(0 <= a.address - spec.target_bases[2 + p] < DATA_SPAN for p in tiering.PLANES)
-                          and spec.start <= a.cycle <= spec.end)
-                if own != spec.target_sectors:
-                    self.error(f"{name}: {own} sectors of record writes, the model's records have "
-                               f"{spec.target_sectors}")
 
             # Classification of this job's requests, when no request of the
             # next job can be in either snapshot
