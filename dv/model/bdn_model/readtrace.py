@@ -274,6 +274,7 @@ class Checker:
             misses += len(needing)
         spec.min_misses = misses
         spec.fills = len(fills)
+        spec.record_reads = sum(len(accesses) for accesses in by_tile.values())
 
         # Region: sectors of the fills of rows still in the window never
         # exceed the plane's region
@@ -427,7 +428,7 @@ class Checker:
                     ("TILES_FAULTED", delta["TILES_FAULTED"], 0, faulted_requests),
                     ("TILES_MISSED", delta["TILES_MISSED"], 0 if spec.faulted else spec.min_misses,
                      len(spec.model.steps)),
-                    ("RECORD_READS", delta["RECORD_READS"], 0, spec.fills + delta["TILES_MISSED"] + spec.faulted_reads),
+                    ("Record reads", spec.record_reads, 0, spec.fills + delta["TILES_MISSED"] + spec.faulted_reads),
                 ]
                 for counter, value, low, high in checks:
                     if not low <= value <= high:
