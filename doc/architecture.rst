@@ -148,7 +148,8 @@ These rules give DRAM traffic that does not depend on timing. A header row is
 read at most once per job, never past the frame and never for a row that does
 not enter the window during the job. The prefetcher reads a tile's record at most once while its
 row is in the window, only when the header is valid, and with exactly the
-sector count that the header gives. It fills the window in raster order from
+sector count that the header gives. No record is read before a header row or
+a miss header read has brought in its header. It fills the window in raster order from
 the first row, and the records it holds for window rows never take more
 sectors than the region has, so after a codec pause of 2,000 cycles plus two
 cycles per beat of that fill, every tile whose record fits in the region

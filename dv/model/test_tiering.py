@@ -224,6 +224,13 @@ class CheckerTest(unittest.TestCase):
         trace.done()
         self.assertEqual(trace.check(), [])
 
+    def test_record_before_header(self):
+        trace = TraceBuilder()
+        trace.record(0, 0, 0)
+        trace.fill_window(0, range(4))
+        trace.done()
+        self.assertIn("before any read of its header", " ".join(trace.check()))
+
     def test_header_row_never_in_window(self):
         trace = clean_trace()
         trace.header_row(0, 9)

@@ -244,6 +244,21 @@ class Checker:
         request_cycles = {}
         for tile, cycle in requests:
             request_cycles.setdefault(tile, []).append(cycle)
+        # Every record read comes after a read of its header
+        header_cycles = {}
+        for access in reads:
+            if access.kind == "header_row":
+                for col in range(spec.width_tiles):
+                    header_cycles.setdefault((access.plane, access.row, col), access.cycle)
+            elif access.kind == "header_line":
+                for col in range(access.col, access.col + 8):
+                    key = (access.plane, access.row, col)
+                    header_cycles[key] = min(header_cycles.get(key, access.cycle), access.cycle)
+        for tile, accesses in sorted(by_tile.items()):
+            first = min(a.cycle for a in accesses)
+            if tile not in spec.faulted and header_cycles.get(tile, first) >= first:
+                self.error(f"{name}: record of tile {tile} read at cycle {first} before any read of its header")
+
         fills = []
         misses = 0
         spec.faulted_reads = 0
