@@ -145,19 +145,21 @@ region holds ``luma_sectors`` sectors and the chroma region the other
 ``8192 - luma_sectors``.
 
 These rules give DRAM traffic that does not depend on timing. A header row is
-read at most once per job, never past the frame and never for a row that does
-not enter the window during the job. The prefetcher reads a tile's record at most once while its
-row is in the window, only when the header is valid, and with exactly the
-sector count that the header gives. No record is read before a header row or
-a miss header read has brought in its header. It fills the window in raster order from
-the first row, and the records it holds for window rows never take more
-sectors than the region has, so after a codec pause of 2,000 cycles plus two
-cycles per beat of that fill, every tile whose record fits in the region
-counted from the first row has been read. A request that finds its tile
-neither present nor in flight is a miss, inside the window too (a full region,
-or a row the prefetcher has not reached), and it reads the record once more
-through the miss buffer, after a one-beat miss header read when the header is
-not cached. A faulted tile and its verify read are outside these rules.
+read at most once per job, never past the frame, never for a row that does not
+enter the window during the job, and not after its row has left the window.
+The prefetcher reads a tile's record at most once while its row is in the
+window, never after the row has left, only when the header is valid, and with
+exactly the sector count that the header gives. No record is read before a
+header row or a miss header read has brought in its header. The prefetcher
+fills the window in raster order from the first row, and the records it holds
+for window rows never take more sectors than the region has. After a codec
+pause of 2,000 cycles plus two cycles per beat of that fill, every tile whose
+record fits in the region, counted from the first row, has therefore been
+read. A request that finds its tile neither present nor in flight is a miss,
+inside the window too (a full region, or a row the prefetcher has not reached),
+and it reads the record once more through the miss buffer, after a one-beat
+miss header read when the header is not cached. A faulted tile and its verify
+read are outside these rules.
 
 Decompressor
 ------------
