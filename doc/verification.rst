@@ -73,7 +73,9 @@ After every top-level run, the DRAM read trace and the counters read at each
 job end are checked against the tiering model in ``dv/model``: the windows that
 the codec's reads give, the header rows and records that may be read while a
 row is in its window, the region's sectors, and the counter values or bounds
-that do not depend on timing.
+that do not depend on timing. The check allows 64 cycles between the AR
+handshake of a read that moves a window and the last prefetch read that the
+move may still let through, and 8 cycles between an access and its count.
 
 Unit runs are listed by their benches' ``run.sh`` scripts in ``dv/unit``.
 
