@@ -272,8 +272,17 @@ class bdn_tb_case;
       "rburst": begin
         bdn_tb_burst_t burst;
         int            fields[6];
-        void'($sscanf(line, "%s %d %d %d %d %d %d", key, fields[0], fields[1], fields[2], fields[3],
-                      fields[4], fields[5]));
+        void'($sscanf(
+            line,
+            "%s %d %d %d %d %d %d",
+            key,
+            fields[0],
+            fields[1],
+            fields[2],
+            fields[3],
+            fields[4],
+            fields[5]
+        ));
         burst.plane = fields[0];
         burst.row = fields[1];
         burst.col = fields[2];

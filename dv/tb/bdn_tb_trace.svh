@@ -22,7 +22,10 @@ class bdn_tb_trace;
     counters = 1'b1;
     settings = $fopen({dir, "/tiering.txt"}, "r");
     if (settings != 0) begin
-      while ($fscanf(settings, "%s %d", key, value) == 2) if (key == "counters") counters = value != 0;
+      while ($fscanf(
+          settings, "%s %d", key, value
+      ) == 2)
+      if (key == "counters") counters = value != 0;
       $fclose(settings);
     end
     fd = $fopen({dir, "/trace.txt"}, "w");
@@ -57,8 +60,7 @@ class bdn_tb_trace;
     if (what == "reset") begin
       in_burst = 1'b0;
       $fdisplay(fd, "reset %0d", cycle);
-    end
-    else $fdisplay(fd, "%s %0d %0d", what, job, cycle);
+    end else $fdisplay(fd, "%s %0d %0d", what, job, cycle);
   endfunction
 
   function void counter(int job, longint cycle, bit [11:0] offset, bit [31:0] value);
