@@ -228,10 +228,13 @@ class Checker:
                 self.error(f"{name}: header row {key} read {count} times")
 
         # Miss header lines follow a request of one of their tiles
+        first_request = {}
+        for tile, cycle in requests:
+            first_request.setdefault(tile, cycle)
         for access in reads:
             if access.kind == "header_line":
-                tiles = {(access.plane, access.row, access.col + h) for h in range(8)}
-                if not any(tile in tiles and cycle < access.cycle for tile, cycle in requests):
+                tiles = [(access.plane, access.row, access.col + h) for h in range(8)]
+                if not any(first_request.get(tile, access.cycle) < access.cycle for tile in tiles):
                     self.error(f"{name}: miss header read of plane {access.plane} row {access.row} "
                                f"cols {access.col} to {access.col + 7} at cycle {access.cycle} with no request")
 
