@@ -88,6 +88,10 @@ def main(argv=None):
     for spec in specs:
         if spec.index not in trace.done:
             checker.error(f"job {spec.index}: no end in the trace")
+    with open(os.path.join(args.folder, "dram_reads.txt"), "w") as target:
+        for access in checker.classified:
+            target.write(f"{access.cycle} {access.address:010x} {access.beats()} {access.ident} {access.kind} "
+                         f"job {access.job} plane {access.plane} row {access.row} col {access.col}\n")
     for note in checker.notes:
         print(f"[tiering] {note}")
     if not settings["counters"]:

@@ -139,6 +139,7 @@ class Checker:
         self.settle_base = settle_base
         self.errors = []
         self.notes = []
+        self.classified = []
 
     def error(self, text):
         self.errors.append(text)
@@ -163,6 +164,7 @@ class Checker:
                 spec.first_cycle = max([spec.start] + previous)
                 spec.end = within(self.trace.done, spec.index) if spec in jobs else high
             reads = [classify_read(access, running) for access in self.trace.reads if low <= access.cycle < high]
+            self.classified += reads
             writes = [access for access in self.trace.writes if low <= access.cycle < high]
             # Reads return in AR order, so the k-th first beat is the k-th read's
             codec = sorted((entry for entry in self.trace.codec if low <= entry[1] < high), key=lambda e: e[1])

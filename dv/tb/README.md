@@ -58,7 +58,9 @@ DRAM read and write address handshake, every codec read with its job and the
 first beat of each codec read, the cycles at which each job was armed and seen
 complete, resets, and the counters 0x140 to 0x15C read over APB at each job end.
 After a passing simulation `run.sh` runs `dv/model/check_trace.py` on it, and
-any mismatch with the tiering model fails the test. The rules it holds are in
+any mismatch with the tiering model fails the test. The check writes
+`dram_reads.txt` with the kind of every DRAM read (header row, miss header
+line or record), its job and its tile, and its findings to `tiering.log`. The rules it holds are in
 the read path section of `doc/architecture.rst`.
 
 Bound checkers in `checkers/` hold the handshake rules of both AXI ports and
