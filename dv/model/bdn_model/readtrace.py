@@ -295,6 +295,15 @@ class Checker:
         spec.min_misses = misses
         spec.fills = len(fills)
         spec.record_reads = sum(len(accesses) for accesses in by_tile.values())
+        if not spec.faulted:
+            bounds = model.counter_bounds()
+            totals = {"RECORD_READS": spec.record_reads,
+                      "SECTORS_READ": sum(a.beats() // 2 for accesses in by_tile.values() for a in accesses),
+                      "HEADER_READS": sum(1 for a in reads if a.kind in ("header_row", "header_line"))}
+            for counter, value in totals.items():
+                low, high = bounds[counter]
+                if not low <= value <= high:
+                    self.error(f"{name}: {value} {counter} in the trace, the model allows {low} to {high}")
 
         # Region: sectors of the fills of rows still in the window never
         # exceed the plane's region
