@@ -80,7 +80,7 @@ if [ "$assertions" -ne 0 ]; then
   fail "$assertions assertion failures"
 fi
 if ! python3 "$root/dv/model/check_trace.py" "$out" >"$out/tiering.log" 2>&1; then
-  grep -E "ERROR|FAIL|Error" "$out/tiering.log" | head -20
+  grep -E "^\[tiering\] job|ERROR|FAIL|Error" "$out/tiering.log" | head -24
   fail "DRAM read trace or counters differ from the tiering model, see $out/tiering.log"
 fi
 grep -E "^\[tiering\] job|^PASS tiering" "$out/tiering.log"
