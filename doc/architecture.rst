@@ -153,9 +153,9 @@ exactly the sector count that the header gives. No record is read before a
 header row or a miss header read has brought in its header. The prefetcher
 fills the window in raster order from the first row, and the records it holds
 for window rows never take more sectors than the region has. After a codec
-pause of 2,000 cycles plus two cycles per beat of that fill, every tile whose
-record fits in the region, counted from the first row, has therefore been
-read. A request that finds its tile neither present nor in flight is a miss,
+pause of 2,000 cycles plus two cycles per beat of the window's header rows
+and of the records that fit in the region, counted in raster order from the
+first row, each of those records has therefore been read. A request that finds its tile neither present nor in flight is a miss,
 inside the window too (a full region, or a row the prefetcher has not reached),
 and it reads the record once more through the miss buffer, after a one-beat
 miss header read when the header is not cached. A faulted tile and its verify
