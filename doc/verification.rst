@@ -27,10 +27,12 @@ The compressor and the decompressor have testbenches of their own, driven by
 vector files from the model. The other units have smoke benches that were
 written with their RTL. They catch local faults early, but their expected
 values come from models in the bench, so the top-level tests are what stands
-for those units. The counter registers and the once-per-tile fault filter are
-the exception for now, because the top-level testbench does not read them
-yet. They are checked only in the aperture and job control bench, against a
-model of the filter and of the counters that the bench keeps itself.
+for those units. The per-cause fault counters and the once-per-tile fault
+filter are the exception for now, because the top-level testbench does not
+read them yet. They are checked only in the aperture and job control bench,
+against a model of the filter and of the counters that the bench keeps
+itself. The bandwidth and tile counters are read at every job end of the
+top-level tests and checked as described below.
 
 Every handshake, FIFO and invariant that the designers named has a concurrent
 assertion in a bound checker module in ``rtl/check``, and the testbench binds
