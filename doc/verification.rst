@@ -27,10 +27,12 @@ The compressor and the decompressor have testbenches of their own, driven by
 vector files from the model. The other units have smoke benches that were
 written with their RTL. They catch local faults early, but their expected
 values come from models in the bench, so the top-level tests are what stands
-for those units. The counter registers and the once-per-tile fault filter are
-the exception for now, because the top-level testbench does not read them
-yet. They are checked only in the aperture and job control bench, against a
-model of the filter and of the counters that the bench keeps itself.
+for those units. The per-cause fault counters and the once-per-tile fault
+filter are the exception for now, because the top-level testbench does not
+read them yet. They are checked only in the aperture and job control bench,
+against a model of the filter and of the counters that the bench keeps
+itself. The bandwidth and tile counters are read at every job end of the
+top-level tests and checked as described below.
 
 Every handshake, FIFO and invariant that the designers named has a concurrent
 assertion in a bound checker module in ``rtl/check``, and the testbench binds
@@ -97,8 +99,23 @@ Test                    What it checks
 ``counters``            Interrupt handling as firmware does it, then
                         ``FAULT_COUNT`` and the counter registers against the
                         logged records and the DRAM traffic
+``region_full``         A luma region that holds two rows of the window while
+                        chroma prefetches its whole window
+``miss_run``            Reads outside the windows only, with runs of three reads
+                        below them that must not move them
+``advance_queue``       Window advances with reads queued behind them
+``intra_skip``          A skip far down a 64x2048 frame, then ring hits again,
+                        with their first-beat latency
 ``perf_p010``           A 1920x1088 P010 frame with DRAM latency 100 to 250
 ======================  =========================================================
+
+After every top-level run, the DRAM read trace and the counters read at each
+job end are checked against the tiering model in ``dv/model``: the windows that
+the codec's reads give, the header rows and records that may be read while a
+row is in its window, the region's sectors, and the counter values or bounds
+that do not depend on timing. The check allows 64 cycles between the AR
+handshake of a read that moves a window and the last prefetch read that the
+move may still let through, and 8 cycles between an access and its count.
 
 Unit runs are listed by their benches' ``run.sh`` scripts in ``dv/unit``.
 

@@ -88,6 +88,7 @@ mode=${1:-ci}
 case $mode in
   ci)
     start_one model python3 dv/model/test_model.py
+    start_one model_tiering python3 dv/model/test_tiering.py
     start_one unit_compressor bash dv/unit/compressor/run.sh
     start_one unit_decompressor bash dv/unit/decompressor/run.sh
     start_one unit_ring bash dv/unit/ring/run.sh

@@ -291,18 +291,16 @@ class bdn_tb_case;
             fields[4],
             fields[5]
         ));
-        burst = '{
-            fields[0],
-            fields[1],
-            fields[2],
-            fields[3],
-            fields[4],
-            fields[5] != 0,
-            -1,
-            1'b0,
-            1'b0,
-            1'b0
-        };
+        burst.plane = fields[0];
+        burst.row = fields[1];
+        burst.col = fields[2];
+        burst.tiles = fields[3];
+        burst.wait_before = fields[4];
+        burst.wait_idle = fields[5] != 0;
+        burst.strobe_tile = -1;
+        burst.alternate = 1'b0;
+        burst.wait_writes = 1'b0;
+        burst.repair = 1'b0;
         job.read_plan.push_back(burst);
       end
       "fault": begin

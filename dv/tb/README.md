@@ -53,6 +53,16 @@ AW order. For each job it reports the first-beat and last-beat read latency,
 the AW-to-B latency, the one-point delay variation of tile arrivals and the
 sample rates.
 
+The trace in `bdn_tb_trace.svh` writes `trace.txt` into the case folder: every
+DRAM read and write address handshake, every codec read with its job and the
+first beat of each codec read, the cycles at which each job was armed and seen
+complete, resets, and the counters 0x140 to 0x15C read over APB at each job end.
+After a passing simulation `run.sh` runs `dv/model/check_trace.py` on it, and
+any mismatch with the tiering model fails the test. The check writes
+`dram_reads.txt` with the kind of every DRAM read (header row, miss header
+line or record), its job and its tile, and its findings to `tiering.log`. The rules it holds are in
+the read path section of `doc/architecture.rst`.
+
 Bound checkers in `checkers/` hold the handshake rules of both AXI ports and
 of APB: valid held until ready, payload stable while stalled, WLAST and RLAST
 on the right beat, known valids, and every valid low in reset.
@@ -87,6 +97,10 @@ on the right beat, known valids, and every valid low in reset.
 | `stale_response` | The DRAM model sends a read response a second time once the same ID is presented again and before it is accepted (three times per job), and once some hundred cycles later while no read of that ID is outstanding, at both depths | `STALE_COUNT`, no fault and no wrong data anywhere |
 | `registers` | Reset values, PSLVERR for read-only, write-only and unmapped offsets, byte strobes, ten reads that each break one burst rule, then three jobs each armed while the one before runs, the next frame's first write and read presented in the first cycle after the last write response | Nothing changed by a refused write, `ILLEGAL_READS`, shadow and active copy apart while armed |
 | `counters` | Two jobs with faults of four causes and a rejected burst, with interrupt handling as firmware does it | `FAULT_COUNT` per cause against the records, the refused-write and bandwidth counters against the DRAM model's figures, the tile counters against the tile requests |
+| `region_full` | A 64-sector luma region against a 16-row window while chroma prefetches freely, raster reads with pauses, then the planes swapped at 10 bits | Tiering check: no region overflow, the window's raster prefix filled after each pause |
+| `miss_run` | Reads above the advanced windows and runs of three reads below them | Every read outside the windows misses, no window skips |
+| `advance_queue` | Rows read with no gap and slow RREADY, each followed by a read of a row the advance may have retired, with one pause halfway, at 8 and 10 bits | Tiering check with reads queued behind every advance, the moved windows filled after the pause |
+| `intra_skip` | Isolated hits at the top of a 64x2048 frame, four reads far below both windows, then hits in the moved windows, at 8 and 10 bits | Ring-hit first-beat latency at most 24 cycles, 40 at the 99th percentile, rows in between never read |
 | `perf_p010` | 1920x1088 P010 frame written at full rate, then read back at full rate | At least 3.8 samples per clock compressing and 7.2 decompressing |
 
 Every test also checks the ID register, the active copy of each descriptor,
@@ -139,8 +153,12 @@ the abort get SLVERR, `abort_done` is raised and `STATUS` is idle, no DRAM
 access issued before the abort is still inside its timeout when `abort_done`
 is raised, no access is issued after it, every response the DRAM model holds
 is taken, and the next job runs and matches the model.
+| `read_steps` | An explicit read plan (read pattern `plan`): `["rows", plane, first, last, wait]`, `["tile", plane, row, col, tiles, wait, idle]` and `["pause", cycles]` |
+| `check_hit_latency` | Worst and 99th percentile first-beat latency of the reads that the tiering model knows are ring hits |
 
-`expect_stale` at the top of a case gives the expected `STALE_COUNT`. A
+`expect_stale` at the top of a case gives the expected `STALE_COUNT`, and
+`counters` (on unless set to false) reads and checks the bandwidth and tile
+counters at each job end. A
 missing strobe is placed in the last beat of its tile. A rejected tile's
 header must read as invalid (mode zero, even parity) and its slot is not
 compared, because the records of a rejected burst may reach DRAM before the
