@@ -424,7 +424,7 @@ def directed_lines(job, index, folder, traffic, seed, previous):
     return lines
 
 
-def read_plan(job, width_tiles, limit):
+def read_steps_plan(job, width_tiles, limit):
     """Explicit read bursts from a job's read_steps. A step is ["rows",
     plane, first, last, wait] (whole rows in bursts of at most limit tiles,
     wait cycles before the first), ["tile", plane, row, col, tiles, wait,
@@ -571,7 +571,7 @@ def main(argv=None):
         lines += directed
         if "read_steps" in job:
             limit = min(int(traffic.get("read_burst_max", 32)), 16 if depth == 10 else 32)
-            lines += read_plan(job, job.get("width", 256) // 32, limit)
+            lines += read_steps_plan(job, job.get("width", 256) // 32, limit)
         lines.append("end")
         tiering_jobs.append(tiering_entry(job, index, folder, jobs[index - 1] if index else None, out))
     if "expect_stale" in case:
