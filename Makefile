@@ -9,7 +9,7 @@ JOBS ?= 4
 RTL_F := rtl/bdn_fbc.f
 CHECK_F := rtl/bdn_fbc_check.f
 
-.PHONY: ci lint test elab mutants mutants-ci coverage formal model synth pnr perf tune clean
+.PHONY: ci lint test elab mutants mutants-ci coverage formal model synth pnr perf campaign tune clean
 
 # What CI runs on every landing
 ci: lint test elab mutants-ci
@@ -52,6 +52,9 @@ pnr:
 
 perf:
 	bash dv/scripts/run_tests.sh perf
+
+campaign:
+	bash dv/scripts/run_tests.sh campaign
 
 tune:
 	python3 dv/model/tune.py

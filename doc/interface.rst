@@ -219,6 +219,17 @@ as the write path section describes. Records of different tiles may reach the
 log in any order. The two records of one failed write reach it in the order
 the write engine sees the errors.
 
+A header row read that ends in an error response or a timeout is logged with
+cause 8 for every tile of the row in the frame, and those tiles read back
+concealed. Every failed attempt of a record write is logged with cause 9
+(error response) or 10 (timeout). The record of a first attempt has the
+recovered bit set, because the write is made once more, and the record of a
+second attempt that failed too has it clear. The tile's header is then written
+as invalid. A failed attempt of a header line write is logged with cause 11,
+whether it got an error response or timed out, at the position of the first
+tile of the line, with the recovered bit set in the same way. A write response
+that arrives after its write has timed out is ignored.
+
 DRAM layout
 -----------
 

@@ -15,6 +15,8 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 from bdn_model import codec, dram  # noqa: E402
 from bdn_model.tiles import split  # noqa: E402
 
+import make_campaign  # noqa: E402
+
 HERE = os.path.dirname(os.path.abspath(__file__))
 JOB_MODEL = os.path.join(HERE, "..", "model", "job.py")
 
@@ -335,7 +337,7 @@ def main(argv=None):
 
     with open(args.case) as source:
         case = json.load(source)
-    jobs = case["jobs"]
+    jobs = case.get("jobs", [])
     resolve(jobs)
     out = os.path.abspath(args.out)
     os.makedirs(out, exist_ok=True)
@@ -365,6 +367,8 @@ def main(argv=None):
     for index in range(SETS):
         bases = " ".join(f"{set_base(index, name):x}" for name in ("luma_header", "chroma_header", "luma_data", "chroma_data"))
         lines.append(f"set {index} {bases}")
+    if "campaign" in case:
+        return make_campaign.build(case, out, args.seed, lines)
 
     for index, job in enumerate(jobs):
         folder = os.path.join(out, f"job{index}")

@@ -36,6 +36,7 @@ class bdn_tb_job_desc;
   bdn_tb_fault_t faults[$];
   string expect_path;
   string reads_path;
+  string campaign_path;
   string read_pattern;
   bit    reads_first;
   int    read_delay;
@@ -70,6 +71,7 @@ class bdn_tb_job_desc;
     alt_chroma = "";
     expect_path = "none";
     reads_path = "none";
+    campaign_path = "";
     read_pattern = "none";
     reads_first = 1'b0;
     read_delay = 0;
@@ -104,6 +106,7 @@ class bdn_tb_case;
   int                reset_job;
   int                reset_after;
   int                expect_stale;
+  bit                campaign;
   bdn_tb_dram_rule_t dram_rules      [ $];
   bdn_tb_onoff       write_source;
   bdn_tb_onoff       read_source;
@@ -124,6 +127,7 @@ class bdn_tb_case;
     reset_job = -1;
     reset_after = 0;
     expect_stale = 0;
+    campaign = 1'b0;
     write_source = new();
     read_source = new();
     errors = 0;
@@ -171,6 +175,10 @@ class bdn_tb_case;
         "idle_probe": void'($sscanf(line, "%s %d", key, idle_probe));
         "reset": void'($sscanf(line, "%s %d %d", key, reset_job, reset_after));
         "expect_stale": void'($sscanf(line, "%s %d", key, expect_stale));
+        "campaign": begin
+          if (job == null) void'($sscanf(line, "%s %d", key, campaign));
+          else void'($sscanf(line, "%s %s", key, job.campaign_path));
+        end
         "dram_rule": begin
           bdn_tb_dram_rule_t rule;
           void'($sscanf(

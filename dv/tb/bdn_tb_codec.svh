@@ -192,6 +192,10 @@ class bdn_tb_codec;
             ));
       for (int b = 0; b < per_tile; b++)
       txn.expected.push_back(frame.beat(burst.plane, burst.row, burst.col + t, b));
+      if (is_read)
+        repeat (per_tile)
+        txn.expected_resp.push_back(
+            frame.tile_slverr[frame.tile_key(burst.plane, burst.row, burst.col + t)] ? 2'b10 : 2'b00);
     end
     return txn;
   endfunction
@@ -303,6 +307,8 @@ class bdn_tb_codec;
       burst = job.reads[0];
       hold  = 1'b0;
       if (burst.wait_idle && collector.reads.size() > 0) hold = 1'b1;
+      for (int t = 0; t < burst.tiles; t++)
+      if (read_gate.exists((burst.plane * 512 + burst.row) * 64 + burst.col + t)) hold = 1'b1;
       else if (ar_wait < burst.wait_before) begin
         ar_wait++;
         hold = 1'b1;

@@ -19,6 +19,7 @@ class bdn_tb_txn;
   int                  strobe_beat        = -1;
   bit                  resp_any;
   bit          [127:0] expected      [$];
+  bit          [  1:0] expected_resp [$];
 endclass
 
 // Per-job figures
@@ -98,6 +99,9 @@ class bdn_tb_collector;
   int              data_mismatches;
   // Response to the repeat of a rejected tile per job, OKAY or SLVERR
   int              repair_resp[int];
+  // Injected fault of a tile by "job/plane/row/col", and tiles read wrong
+  string           notes[string];
+  bit              wrong_tiles[string];
 
   function new();
     errors = 0;
@@ -118,6 +122,12 @@ class bdn_tb_collector;
     errors++;
     if (errors <= max_errors_shown) $display("[tb] ERROR %s", text);
     if (errors == max_errors_shown) $display("[tb] further errors are counted only");
+  endfunction
+
+  function string note(int job, int plane, int row, int col);
+    string key;
+    key = $sformatf("j%0d/%0d/%0d/%0d", job, plane, row, col);
+    return notes.exists(key) ? {" (", notes[key], ")"} : "";
   endfunction
 
   function void depart_read(bdn_tb_txn txn, longint now);
@@ -152,6 +162,7 @@ class bdn_tb_collector;
     bdn_tb_txn       txn;
     bdn_tb_job_stats stats;
     int              per_tile;
+    bit        [1:0] expect_resp;
     if (reads.size() == 0) begin
       error($sformatf("R beat id %0d with no read outstanding (duplicate)", id));
       return;
@@ -171,17 +182,26 @@ class bdn_tb_collector;
             txn.col,
             id
             ));
-    if (resp != txn.expect_resp)
+    expect_resp = txn.received < txn.expected_resp.size() ? txn.expected_resp[txn.received] :
+        txn.expect_resp;
+    if (resp != expect_resp) begin
+      wrong_tiles[$sformatf(
+          "j%0d/%0d/%0d/%0d", txn.job, txn.plane, txn.row, txn.col + txn.received / per_tile
+      )] = 1'b1;
       error($sformatf(
-            "read seq %0d beat %0d resp %0d, %0d expected (tile %0d/%0d/%0d)",
+            "read seq %0d beat %0d resp %0d, %0d expected (tile %0d/%0d/%0d)%s",
             txn.seq,
             txn.received,
             resp,
-            txn.expect_resp,
+            expect_resp,
             txn.plane,
             txn.row,
-            txn.col
+            txn.col + txn.received / per_tile,
+            note(
+                txn.job, txn.plane, txn.row, txn.col + txn.received / per_tile
+            )
             ));
+    end
     if (txn.received == 0) begin
       txn.first_arrival = now;
       stats.read_first.add(now - txn.departure);
@@ -197,15 +217,21 @@ class bdn_tb_collector;
     end
     if (txn.received < txn.expected.size() && data != txn.expected[txn.received]) begin
       data_mismatches++;
+      wrong_tiles[$sformatf(
+          "j%0d/%0d/%0d/%0d", txn.job, txn.plane, txn.row, txn.col + txn.received / per_tile
+      )] = 1'b1;
       error($sformatf(
-            "read seq %0d tile %0d/%0d/%0d beat %0d: got %032h expected %032h",
+            "read seq %0d tile %0d/%0d/%0d beat %0d: got %032h expected %032h%s",
             txn.seq,
             txn.plane,
             txn.row,
             txn.col + txn.received / per_tile,
             txn.received % per_tile,
             data,
-            txn.expected[txn.received]
+            txn.expected[txn.received],
+            note(
+                txn.job, txn.plane, txn.row, txn.col + txn.received / per_tile
+            )
             ));
     end
     txn.running = crc32_beat(txn.running, data);

@@ -1,7 +1,8 @@
 // DRAM model on the memory port
 
 // A DRAM transaction that gets a chosen response and latency, picked by
-// kind (W or R), address and the how-many-th access of that address it is
+// kind (W or R), address and the how-many-th access of that address it is.
+// A negative response drops the transaction, so it is never answered.
 typedef struct {
   string  kind;
   longint addr;
@@ -18,6 +19,7 @@ class bdn_tb_dram_txn;
   int           seq;
   longint       ready;
   bit     [1:0] resp;
+  bit           drop;
 endclass
 
 typedef struct {
@@ -160,6 +162,7 @@ class bdn_tb_dram;
       if (rules[i].kind == kind && rules[i].addr == txn.addr && rules[i].nth == count) begin
         txn.ready = now + longint'(rules[i].latency);
         txn.resp  = 2'(rules[i].resp);
+        txn.drop  = rules[i].resp < 0;
         $display("[tb] dram: %s %010h access %0d gets resp %0d after %0d cycles (cycle %0d)", kind,
                  txn.addr, count, rules[i].resp, rules[i].latency, now);
       end
@@ -310,7 +313,7 @@ class bdn_tb_dram;
         if (write_bursts_at.exists(txn.addr)) write_bursts_at[txn.addr]++;
         else write_bursts_at[txn.addr] = 1;
         apply_rules("W", txn, write_bursts_at[txn.addr]);
-        if (write_drop_pct > 0 && rng.percent(write_drop_pct)) dropped++;
+        if (txn.drop || (write_drop_pct > 0 && rng.percent(write_drop_pct))) dropped++;
         else b_pending.push_back(txn);
       end
     end
@@ -355,7 +358,10 @@ class bdn_tb_dram;
       apply_rules("R", txn, read_bursts_at[txn.addr]);
       outstanding_reads++;
       if (outstanding_reads > max_outstanding_reads) max_outstanding_reads = outstanding_reads;
-      if (read_drop_pct > 0 && rng.percent(read_drop_pct)) dropped++;
+      if (txn.drop) begin
+        dropped++;
+        outstanding_reads--;
+      end else if (read_drop_pct > 0 && rng.percent(read_drop_pct)) dropped++;
       else r_pending.push_back(txn);
     end
 

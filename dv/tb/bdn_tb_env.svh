@@ -19,6 +19,8 @@ class bdn_tb_env;
   int                     allowed_faults;
   int                     illegal_reads;
   bdn_tb_fault_t          expected_faults[$];
+  // Causes logged per "tag/plane/row/col"
+  int                     logged[string][$];
 
   function new(virtual bdn_tb_apb_if apb_vif, virtual bdn_tb_axi_if #(32, 6, 128) codec_vif,
                virtual bdn_tb_axi_if #(40, 6, 128) dram_vif, virtual bdn_tb_reset_if reset_vif,
@@ -345,6 +347,13 @@ class bdn_tb_env;
     return 1'b0;
   endfunction
 
+  // Injected fault of a tile, by its tag, for the error messages
+  function string fault_note(int tag, int plane, int row, int col);
+    string key;
+    key = $sformatf("t%0d/%0d/%0d/%0d", tag, plane, row, col);
+    return collector.notes.exists(key) ? {" (", collector.notes[key], ")"} : "";
+  endfunction
+
   task automatic service_irq();
     bit [31:0] status;
     bit [31:0] entry;
@@ -355,6 +364,8 @@ class bdn_tb_env;
         apb.read(12'h018, entry);
         if (!entry[31]) break;
         faults++;
+        logged[$sformatf("t%0d/%0d/%0d/%0d", entry[23:16], entry[15], entry[14:6], entry[5:0])].push_back(
+            int'(entry[27:24]));
         if (match_fault(entry)) continue;
         if (int'(entry[27:24]) == allowed_cause) begin
           allowed_faults++;
@@ -363,13 +374,16 @@ class bdn_tb_env;
           continue;
         end
         error($sformatf(
-              "fault logged: plane %0d row %0d col %0d tag %0d cause %0d recovered %0d",
+              "fault logged: plane %0d row %0d col %0d tag %0d cause %0d recovered %0d%s",
               entry[15],
               entry[14:6],
               entry[5:0],
               entry[23:16],
               entry[27:24],
-              entry[28]
+              entry[28],
+              fault_note(
+                  int'(entry[23:16]), int'(entry[15]), int'(entry[14:6]), int'(entry[5:0])
+              )
               ));
       end
     end
@@ -541,14 +555,20 @@ class bdn_tb_env;
       error($sformatf("STALE_COUNT %0d, %0d expected", value, cfg.expect_stale));
     foreach (expected_faults[i])
       error($sformatf(
-            "expected fault not logged: plane %0d row %0d col %0d to %0d tag %0d cause %0d recovered %0d",
+            "expected fault not logged: plane %0d row %0d col %0d to %0d tag %0d cause %0d recovered %0d%s",
             expected_faults[i].plane,
             expected_faults[i].row,
             expected_faults[i].col_low,
             expected_faults[i].col_high,
             expected_faults[i].tag,
             expected_faults[i].cause,
-            expected_faults[i].recovered
+            expected_faults[i].recovered,
+            fault_note(
+                expected_faults[i].tag,
+                expected_faults[i].plane,
+                expected_faults[i].row,
+                expected_faults[i].col_low
+            )
             ));
     apb.read(12'h028, value);
     if (value != illegal_reads)

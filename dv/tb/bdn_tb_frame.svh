@@ -7,6 +7,7 @@ class bdn_tb_frame;
   int luma[];
   int chroma[];
   bit tile_known[];
+  bit tile_slverr[];
   int missing_tiles;
 
   function new(int width_tiles, int height_rows, bit depth10);
@@ -16,6 +17,7 @@ class bdn_tb_frame;
     luma = new[width * height];
     chroma = new[width * height / 2];
     tile_known = new[2 * 512 * 64];
+    tile_slverr = new[2 * 512 * 64];
   endfunction
 
   function int width_tiles();
@@ -69,7 +71,8 @@ class bdn_tb_frame;
     return 1'b1;
   endfunction
 
-  // Expected reads: "R <plane> <row> <col>" followed by 128 samples
+  // Expected reads: "R <plane> <row> <col>" followed by 128 samples, or "S"
+  // for a tile whose beats come with SLVERR
   function bit load_reads(string path);
     int    fd;
     int    plane;
@@ -87,7 +90,7 @@ class bdn_tb_frame;
     while ($fscanf(
         fd, "%s", tag
     ) == 1) begin
-      if (tag != "R" || $fscanf(fd, "%d %d %d", plane, row, col) != 3) begin
+      if ((tag != "R" && tag != "S") || $fscanf(fd, "%d %d %d", plane, row, col) != 3) begin
         $display("[tb] ERROR %s: bad record after %0d tiles", path, tiles);
         $fclose(fd);
         return 1'b0;
@@ -106,6 +109,7 @@ class bdn_tb_frame;
         set_sample(plane, 4 * row + i / 32, 32 * col + i % 32, value);
       end
       tile_known[tile_key(plane, row, col)] = 1'b1;
+      tile_slverr[tile_key(plane, row, col)] = tag == "S";
       tiles++;
     end
     $fclose(fd);

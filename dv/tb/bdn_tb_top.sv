@@ -102,8 +102,15 @@ module bdn_tb_top;
       .irq          (apb_if.irq)
   );
 
-  bdn_tb_env  env;
-  bdn_tb_case cfg;
+  bdn_tb_ring_flip u_ring_flip (
+      .clk         (clk),
+      .ar_handshake(dram_if.arvalid && dram_if.arready),
+      .araddr      (dram_if.araddr)
+  );
+
+  bdn_tb_env      env;
+  bdn_tb_campaign campaign;
+  bdn_tb_case     cfg;
   string      test;
   string      case_dir;
   longint     seed;
@@ -139,14 +146,20 @@ module bdn_tb_top;
       $display("FAIL %s seed %0d: case %s unreadable", test, seed, case_dir);
       $fatal(1, "case");
     end
-    env = new(apb_if, codec_if, dram_if, reset_if, test, seed, cfg);
+    if (cfg.campaign) begin
+      campaign = new(apb_if, codec_if, dram_if, reset_if, test, seed, cfg);
+      env = campaign;
+    end else begin
+      env = new(apb_if, codec_if, dram_if, reset_if, test, seed, cfg);
+    end
 
     repeat (20) @(posedge clk);
     @(negedge clk);
     reset_if.rst_n = 1'b1;
     repeat (10) @(posedge clk);
 
-    env.run();
+    if (campaign != null) campaign.run();
+    else env.run();
 
     errors = env.total_errors();
     $display("[tb] %0d jobs, %0d cycles, %0d errors, %0d faults logged", env.jobs_done, env.cycle,

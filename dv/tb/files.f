@@ -5,4 +5,5 @@ dv/tb/bdn_tb_pkg.sv
 dv/tb/checkers/bdn_tb_axi_check.sv
 dv/tb/checkers/bdn_tb_apb_check.sv
 dv/tb/checkers/bdn_tb_bind.sv
+dv/tb/bdn_tb_ring_flip.sv
 dv/tb/bdn_tb_top.sv
