@@ -60,7 +60,16 @@ Test                    What it checks
 ``reset_traffic``       Reset with reads, writes and fills outstanding, then an
                         AR, an AW and an APB access in the first cycle after it
 ``perf_p010``           A 1920x1088 P010 frame with DRAM latency 100 to 250
+``campaign_ci``         300 injected faults over full jobs (corrupt records and
+                        headers, error, dropped and late responses, ring
+                        double-bit errors), checked for tile, cause,
+                        concealment and unaffected data
+``detection_ci``        1,000 random corruptions of 4 to 16 record bits
 ======================  =========================================================
+
+``make campaign`` runs the full campaign of 5,000 faults and the detection
+measurement over 10,000 trials. The testbench document describes the fault
+kinds and checks.
 
 Unit runs are listed by their benches' ``run.sh`` scripts in ``dv/unit``.
 
@@ -75,8 +84,6 @@ feature behind them is not built:
   the full tile row and be dropped when the row slot holds another row by the
   time the read ends. The planned test runs a 32-row chroma window, starts a
   verify read at row 0 and advances the window to row 32 before it ends.
-* The fault campaign of 5,000 injected faults and the detection measurement of
-  random corruptions of four or more bits.
 * Abort with 32 reads outstanding and a write retry pending, and an abort
   during a job switch.
 * The round trip proof on a 4x2 tile of 4-bit samples, which needs the codec

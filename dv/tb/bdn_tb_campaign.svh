@@ -12,6 +12,8 @@ class bdn_tb_campaign extends bdn_tb_env;
     super.new(apb_vif, codec_vif, dram_vif, reset_vif, test, seed, cfg);
     injected  = 0;
     late_wait = 0;
+    collector.first_per_tile = 1'b1;
+    collector.max_errors_shown = 1_000_000;
   endfunction
 
   // Text after the first count fields of a line
@@ -126,7 +128,8 @@ class bdn_tb_campaign extends bdn_tb_env;
           void'($sscanf(line, "%s %d %d %d %d", key, tag, plane, row, col));
           text = rest(line, 5);
           collector.notes[$sformatf("t%0d/%0d/%0d/%0d", tag, plane, row, col)] = text;
-          collector.notes[$sformatf("j%0d/%0d/%0d/%0d", desc.index, plane, row, col)] = text;
+          if (tag == desc.reference_tag)
+            collector.notes[$sformatf("j%0d/%0d/%0d/%0d", desc.index, plane, row, col)] = text;
         end
         default: error($sformatf("job %0d: unknown campaign line %s", desc.index, key));
       endcase

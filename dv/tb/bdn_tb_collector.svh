@@ -102,6 +102,7 @@ class bdn_tb_collector;
   // Injected fault of a tile by "job/plane/row/col", and tiles read wrong
   string           notes[string];
   bit              wrong_tiles[string];
+  bit              first_per_tile;
 
   function new();
     errors = 0;
@@ -111,6 +112,7 @@ class bdn_tb_collector;
     next_read_arrival = 0;
     next_write_arrival = 0;
     data_mismatches = 0;
+    first_per_tile = 1'b0;
   endfunction
 
   function bdn_tb_job_stats job(int index);
@@ -122,6 +124,18 @@ class bdn_tb_collector;
     errors++;
     if (errors <= max_errors_shown) $display("[tb] ERROR %s", text);
     if (errors == max_errors_shown) $display("[tb] further errors are counted only");
+  endfunction
+
+  // With first_per_tile only the first error of a tile is printed
+  function bit repeated(bdn_tb_txn txn, int per_tile);
+    string key;
+    key = $sformatf("j%0d/%0d/%0d/%0d", txn.job, txn.plane, txn.row, txn.col + txn.received / per_tile);
+    if (first_per_tile && wrong_tiles.exists(key)) begin
+      errors++;
+      return 1'b1;
+    end
+    wrong_tiles[key] = 1'b1;
+    return 1'b0;
   endfunction
 
   function string note(int job, int plane, int row, int col);
@@ -184,10 +198,7 @@ class bdn_tb_collector;
             ));
     expect_resp = txn.received < txn.expected_resp.size() ? txn.expected_resp[txn.received] :
         txn.expect_resp;
-    if (resp != expect_resp) begin
-      wrong_tiles[$sformatf(
-          "j%0d/%0d/%0d/%0d", txn.job, txn.plane, txn.row, txn.col + txn.received / per_tile
-      )] = 1'b1;
+    if (resp != expect_resp && !repeated(txn, per_tile)) begin
       error($sformatf(
             "read seq %0d beat %0d resp %0d, %0d expected (tile %0d/%0d/%0d)%s",
             txn.seq,
@@ -215,11 +226,9 @@ class bdn_tb_collector;
             now - txn.departure
         );
     end
-    if (txn.received < txn.expected.size() && data != txn.expected[txn.received]) begin
-      data_mismatches++;
-      wrong_tiles[$sformatf(
-          "j%0d/%0d/%0d/%0d", txn.job, txn.plane, txn.row, txn.col + txn.received / per_tile
-      )] = 1'b1;
+    if (txn.received < txn.expected.size() && data != txn.expected[txn.received]) data_mismatches++;
+    if (txn.received < txn.expected.size() && data != txn.expected[txn.received] &&
+        !repeated(txn, per_tile)) begin
       error($sformatf(
             "read seq %0d tile %0d/%0d/%0d beat %0d: got %032h expected %032h%s",
             txn.seq,

@@ -361,6 +361,7 @@ class bdn_tb_dram;
       if (txn.drop) begin
         dropped++;
         outstanding_reads--;
+        dropped_reads[read_bursts] = 1'b1;
       end else if (read_drop_pct > 0 && rng.percent(read_drop_pct)) dropped++;
       else r_pending.push_back(txn);
     end

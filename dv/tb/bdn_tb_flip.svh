@@ -14,3 +14,6 @@ bdn_tb_flip_t flip_requests[$];
 bit           read_gate     [int];
 int           flip_errors = 0;
 int           flips_done = 0;
+
+// Handshake numbers of the DRAM reads that the DRAM model dropped
+bit           dropped_reads [int];

@@ -2,7 +2,8 @@
 
 module bdn_tb_axi_check #(
     parameter int unsigned ADDR_W = 32,
-    parameter int unsigned ID_W   = 6
+    parameter int unsigned ID_W   = 6,
+    parameter bit          DROPS  = 1'b0
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -52,6 +53,10 @@ module bdn_tb_axi_check #(
   int w_count;
   int ar_lens[int][$];
   int r_count[int];
+  // Reads that the DRAM model dropped never get data, so they are skipped
+  // by their handshake number
+  int ar_numbers[int][$];
+  int ar_total;
   logic wlast_error;
   logic rlast_error;
   logic r_unexpected;
@@ -63,6 +68,8 @@ module bdn_tb_axi_check #(
       w_count <= 0;
       ar_lens.delete();
       r_count.delete();
+      ar_numbers.delete();
+      ar_total = 0;
       wlast_error  <= 1'b0;
       rlast_error  <= 1'b0;
       r_unexpected <= 1'b0;
@@ -87,10 +94,19 @@ module bdn_tb_axi_check #(
       end
       if (aw_lens.size() > 0 && w_next > aw_lens[0] + 1) wlast_error <= 1'b1;
 
-      if (arvalid && arready) ar_lens[int'(arid)].push_back(int'(arlen));
+      if (arvalid && arready) begin
+        ar_lens[int'(arid)].push_back(int'(arlen));
+        ar_numbers[int'(arid)].push_back(++ar_total);
+      end
       if (rvalid && rready) begin
         int id;
         id = int'(rid);
+        if (DROPS)
+          while (ar_numbers.exists(id) && ar_numbers[id].size() > 0 &&
+                 bdn_tb_pkg::dropped_reads.exists(ar_numbers[id][0])) begin
+            void'(ar_numbers[id].pop_front());
+            void'(ar_lens[id].pop_front());
+          end
         if (!ar_lens.exists(id) || ar_lens[id].size() == 0) begin
           r_unexpected <= 1'b1;
         end else begin
@@ -98,6 +114,7 @@ module bdn_tb_axi_check #(
           if (rlast != (r_count[id] == ar_lens[id][0])) rlast_error <= 1'b1;
           if (rlast || r_count[id] == ar_lens[id][0]) begin
             void'(ar_lens[id].pop_front());
+            void'(ar_numbers[id].pop_front());
             r_count[id] = 0;
           end else begin
             r_count[id] = r_count[id] + 1;

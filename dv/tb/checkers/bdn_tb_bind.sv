@@ -39,7 +39,8 @@ bind bdn_fbc bdn_tb_axi_check #(
 
 bind bdn_fbc bdn_tb_axi_check #(
     .ADDR_W(40),
-    .ID_W  (6)
+    .ID_W  (6),
+    .DROPS (1'b1)
 ) u_tb_dram_port_check (
     .clk    (clk),
     .rst_n  (rst_n),

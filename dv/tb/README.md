@@ -75,6 +75,9 @@ on the right beat, known valids, and every valid low in reset.
 | `rejected_burst` | Four-tile write burst whose last tile misses a strobe, then the frame read back, then a three-tile burst rejected the same way at 10 bits | All four headers invalid, one `partial_write` fault, the four tiles read back concealed with `header` faults |
 | `job_switch_late` | Prefetch fills at the edge of the read timeout and past it (one past two timeout periods), with the job switch before the late data arrives, and the next job's reference at the same tiles and tag | Timed-out tiles concealed with `read_timeout` faults, every read of the next job correct, `STALE_COUNT` 3 |
 | `perf_p010` | 1920x1088 P010 frame written at full rate, then read back at full rate | At least 3.8 samples per clock compressing and 7.2 decompressing |
+| `campaign_ci` | 300 injected faults over 8 jobs (see Fault campaign) | Every fault record, the read data of every reference tile, the target images, `FAULT_COUNT`, `STALE_COUNT` |
+| `detection_ci` | 1,000 corruptions of 4 to 16 record bits over 7 jobs | The same, and the detection figure |
+| `campaign`, `detection` | The full runs of `make campaign`: 5,000 faults over 125 jobs and 10,000 trials over 70 jobs | As above |
 
 Every test also checks the ID register, the active copy of each descriptor,
 `JOB_COUNT`, an idle `STATUS` at the end, an empty fault log and the error
@@ -103,7 +106,7 @@ model:
 | `frame_parity` | The job's parity, by default the job index modulo 2 |
 | `edits` | Changes to the generated write order: `rewrite` (a tile written again, from the second frame), `partial` (a tile written alone with a missing strobe, then again), `reject` (a burst of n tiles whose last tile misses a strobe), `gap` (the last tile alone after a number of idle cycles) and `repeat_last` (the last tile rejected, then repeated once every write is answered, after an optional gap) |
 | `alternate_index` | Source frame of the second content used by `rewrite` |
-| `dram_rules` | Response and latency of chosen record writes (`W`, target slot) or record reads (`R`, reference slot) |
+| `dram_rules` | Response and latency of chosen record writes (`W`, target slot) or record reads (`R`, reference slot). A negative response drops the transaction |
 | `faults` | Expected fault records as plane, row, first and last column, cause and recovered flag (-1 for either). Rejected bursts add their `partial_write` record themselves |
 | `conceal_tiles` | Reference tiles that read back as the concealment values |
 | `check_write_counts` | Compare the number of record writes per slot with the plan |
@@ -113,3 +116,56 @@ missing strobe is placed in the last beat of its tile. A rejected tile's
 header must read as invalid (mode zero, even parity) and its slot is not
 compared, because the records of a rejected burst may reach DRAM before the
 invalidation.
+
+## Fault campaign
+
+A case with a `campaign` block instead of a job list is built by
+`dv/scripts/make_campaign.py` and run by the `bdn_tb_campaign` class. Each job
+writes a 256x64 target frame (8-bit, 8-bit and 10-bit in turn) and reads its
+whole preloaded reference frame once, in raster order. The reads start 7,000
+cycles after the job, and the windows hold the whole frame, so every tile has
+been filled or is in flight when the codec asks for it and no read goes
+through the miss buffer. This keeps the outcome of a one-time fault (an error
+response, say) independent of timing. The read and write timeouts are 2,000
+cycles, and the concealment values and `conceal_slverr` are drawn per job.
+
+Faults are drawn at fixed seeds, at most one per reference tile and one per
+target tile and job. The expected cause comes from the model
+(`logged_cause` in `dv/model/bdn_model/dram.py` for corrupt images, the cause
+list of the interface document for the rest).
+
+| Kind | Injection | Expected record |
+| --- | --- | --- |
+| `record_flip` | 1 to 3 bits of the record's sectors flipped in the reference image | The model's cause (1, or 2 or 3 after the verify read) |
+| `header_flip` | 1 to 3 header bits flipped | The model's cause (3 or 4) |
+| `header_corrupt` | Header of another frame, a cleared header or a random value | The model's cause |
+| `read_error` | SLVERR or DECERR on the record read | 7 |
+| `read_drop` | Record read never answered | 6 |
+| `read_late` | Record read answered 1.2 to 1.8 or 2.2 to 2.8 timeout periods after its address, so before or after its tracker may be reused | 6, and one stale response |
+| `header_row` | Header row read answered with an error, dropped or late | 8 for every tile of the row |
+| `verify_fail` | Two header bits flipped into a valid header that disagrees with the prefix, and the verify read answered with an error or dropped | 2 |
+| `ecc_double` | Two bits of the record's first ring word flipped through the RAM model's `test_flip` once the fill has landed. The codec's read of the tile is held until then | 5 |
+| `write_error`, `write_drop`, `write_late` | First attempt of a record write answered with an error, dropped, or answered after 1.3 to 1.7 write timeouts | 9 or 10, recovered |
+| `write_fail` | Both attempts of a record write fail | Two records, the second not recovered, and an invalid header |
+| `header_write_error`, `header_write_drop`, `header_write_fail` | A header line write fails once, or twice | 11 at the first tile of the line, one record per failed attempt |
+
+Every fault record must match an expected one by tile, tag, cause and, for
+write faults, the recovered flag, and every expected record must arrive. The
+fault log is drained on the interrupt throughout, so `FAULT_OVERFLOW` must
+stay zero. `FAULT_COUNT` must match the records per cause, `STALE_COUNT` the
+number of late read responses and `ECC_CORRECTED` zero. Every reference tile
+must read back as the model's data, or as the concealment values (with SLVERR
+on every beat when `conceal_slverr` is set) if it was faulted, and every
+target image must match the model, with an invalid header for a tile whose
+write failed twice. Every error names the fault that was placed on its tile.
+The run ends with `RESULT campaign` and the number of faults placed.
+
+In a detection case (`"mode": "detection"`) 144 of the 192 reference records
+of each job get 4 to 16 flipped bits at random positions across their
+sectors. A trial counts as detected when its tile logged cause 1 or 2 and
+read back as the concealment values. Every miss is printed with its tile and
+bits, and the run ends with `RESULT detection`.
+
+The `campaign` block of a case holds `mode` (`faults` or `detection`),
+`faults` or `trials`, `per_job`, `width`, `height`, `depths`, `sources`,
+`timeouts` and `read_delay`.
