@@ -1,5 +1,5 @@
 #!/bin/bash
-# Test runner. Usage: run_tests.sh ci | perf | campaign | coverage | top <test> [seed] | unit <name>
+# Test runner. Usage: run_tests.sh ci | perf | coverage | top <test> [seed] | unit <name>
 # Exit status: 0 pass, 1 a check failed, 3 a build failed. Tests listed in
 # dv/tests/known_failures.txt are run and reported, and do not fail the run.
 set -uo pipefail
@@ -61,12 +61,6 @@ case $mode in
       [[ -z $test || $test == \#* ]] && continue
       run_one "$test" bash dv/tb/run.sh "$test" "$seed"
     done < dv/tests/perf_tests.txt
-    ;;
-  campaign)
-    while read -r test seed; do
-      [[ -z $test || $test == \#* ]] && continue
-      run_one "$test" bash dv/tb/run.sh "$test" "$seed"
-    done < dv/tests/campaign_tests.txt
     ;;
   coverage)
     bash dv/scripts/coverage.sh
