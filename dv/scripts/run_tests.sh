@@ -1,5 +1,5 @@
 #!/bin/bash
-# Test runner. Usage: run_tests.sh ci | perf | coverage | top <test> [seed] | unit <name>
+# Test runner. Usage: run_tests.sh ci | perf | campaign | coverage | top <test> [seed] | unit <name>
 # Exit status: 0 pass, 1 a check failed, 3 a build failed. Tests listed in
 # dv/tests/known_failures.txt are run and reported, and do not fail the run.
 set -uo pipefail
@@ -99,6 +99,10 @@ case $mode in
     ;;
   perf)
     run_list dv/tests/perf_tests.txt
+    finish
+    ;;
+  campaign)
+    run_list dv/tests/campaign_tests.txt
     finish
     ;;
   coverage)
