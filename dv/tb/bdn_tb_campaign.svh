@@ -10,7 +10,7 @@ class bdn_tb_campaign extends bdn_tb_env;
                virtual bdn_tb_axi_if #(40, 6, 128) dram_vif, virtual bdn_tb_reset_if reset_vif,
                string test, longint seed, bdn_tb_case cfg);
     super.new(apb_vif, codec_vif, dram_vif, reset_vif, test, seed, cfg);
-    injected  = 0;
+    injected = 0;
     late_wait = 0;
     collector.first_per_tile = 1'b1;
     collector.max_errors_shown = 1_000_000;
@@ -155,42 +155,47 @@ class bdn_tb_campaign extends bdn_tb_env;
     if (value != cfg.jobs.size())
       error($sformatf("JOB_COUNT %0d, %0d expected", value, cfg.jobs.size()));
     apb.read(12'h008, value);
-    if (value[3:0] != 4'h0) error($sformatf("STATUS %08h after the last job, idle expected", value));
+    if (value[3:0] != 4'h0)
+      error($sformatf("STATUS %08h after the last job, idle expected", value));
     service_irq();
     apb.read(12'h018, value);
     if (value[31]) error($sformatf("FAULT_LOG not empty: %08h", value));
     apb.read(12'h01C, value);
     if (value != 0) error($sformatf("FAULT_OVERFLOW %0d", value));
     apb.read(12'h020, value);
-    if (value != 0) error($sformatf("ECC_CORRECTED %0d, only double-bit errors were injected", value));
+    if (value != 0)
+      error($sformatf("ECC_CORRECTED %0d, only double-bit errors were injected", value));
     apb.read(12'h024, value);
     if (value != cfg.expect_stale)
       error($sformatf("STALE_COUNT %0d, %0d late responses injected", value, cfg.expect_stale));
     apb.read(12'h028, value);
     if (value != 0) error($sformatf("ILLEGAL_READS %0d", value));
-    foreach (logged[key]) foreach (logged[key][i]) if (logged[key][i] <= 12) per_cause[logged[key][i]]++;
+    foreach (logged[key])
+      foreach (logged[key][i]) if (logged[key][i] <= 12) per_cause[logged[key][i]]++;
     for (int cause = 1; cause <= 12; cause++) begin
       apb.read(12'(12'h100 + 4 * cause), value);
       if (value != per_cause[cause])
-        error($sformatf(
-              "FAULT_COUNT of cause %0d reads %0d, %0d records logged", cause, value, per_cause[cause]));
+        error(
+            $sformatf(
+            "FAULT_COUNT of cause %0d reads %0d, %0d records logged", cause, value, per_cause[cause]
+            ));
     end
     foreach (expected_faults[i])
-    error($sformatf(
-          "expected fault not logged: plane %0d row %0d col %0d tag %0d cause %0d recovered %0d%s",
-          expected_faults[i].plane,
-          expected_faults[i].row,
-          expected_faults[i].col_low,
-          expected_faults[i].tag,
-          expected_faults[i].cause,
-          expected_faults[i].recovered,
-          fault_note(
-              expected_faults[i].tag,
-              expected_faults[i].plane,
-              expected_faults[i].row,
-              expected_faults[i].col_low
-          )
-          ));
+      error($sformatf(
+            "expected fault not logged: plane %0d row %0d col %0d tag %0d cause %0d recovered %0d%s",
+            expected_faults[i].plane,
+            expected_faults[i].row,
+            expected_faults[i].col_low,
+            expected_faults[i].tag,
+            expected_faults[i].cause,
+            expected_faults[i].recovered,
+            fault_note(
+                expected_faults[i].tag,
+                expected_faults[i].plane,
+                expected_faults[i].row,
+                expected_faults[i].col_low
+            )
+            ));
     if (!codec.idle()) error("codec model still has traffic");
     collector.report_lost();
     errors += flip_errors;
@@ -213,8 +218,14 @@ class bdn_tb_campaign extends bdn_tb_env;
         foreach (logged[key][k]) if (logged[key][k] == 1 || logged[key][k] == 2) record_side = 1'b1;
       if (record_side && !wrong_tile(trial_jobs[i], trial_tiles[i])) detected++;
       else
-        $display("[tb] detection miss: job %0d tile %s (%s)", trial_jobs[i], trial_tiles[i],
-                 collector.notes.exists(key) ? collector.notes[key] : "no note");
+        $display(
+            "[tb] detection miss: job %0d tile %s (%s)",
+            trial_jobs[i],
+            trial_tiles[i],
+            collector.notes.exists(
+                key
+            ) ? collector.notes[key] : "no note"
+        );
     end
     $display("RESULT detection: %0d of %0d trials detected (%0.3f%%)", detected, trial_tiles.size(),
              trial_tiles.size() > 0 ? 100.0 * detected / trial_tiles.size() : 0.0);
@@ -226,7 +237,9 @@ class bdn_tb_campaign extends bdn_tb_env;
     int first;
     first = 0;
     while (first < tile.len() && tile[first] != "/") first++;
-    return collector.wrong_tiles.exists($sformatf("j%0d%s", job, tile.substr(first, tile.len() - 1)));
+    return collector.wrong_tiles.exists(
+        $sformatf("j%0d%s", job, tile.substr(first, tile.len() - 1))
+    );
   endfunction
 
   task automatic run();
@@ -248,7 +261,12 @@ class bdn_tb_campaign extends bdn_tb_env;
     campaign_checks();
     if (trial_tiles.size() > 0) report_detection();
     else
-      $display("RESULT campaign: %0d faults injected over %0d jobs, %0d records logged, %0d errors",
-               injected, cfg.jobs.size(), faults, total_errors());
+      $display(
+          "RESULT campaign: %0d faults injected over %0d jobs, %0d records logged, %0d errors",
+          injected,
+          cfg.jobs.size(),
+          faults,
+          total_errors()
+      );
   endtask
 endclass

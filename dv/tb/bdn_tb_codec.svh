@@ -194,8 +194,8 @@ class bdn_tb_codec;
       txn.expected.push_back(frame.beat(burst.plane, burst.row, burst.col + t, b));
       if (is_read)
         repeat (per_tile)
-        txn.expected_resp.push_back(
-            frame.tile_slverr[frame.tile_key(burst.plane, burst.row, burst.col + t)] ? 2'b10 : 2'b00);
+        txn.expected_resp.push_back(frame.tile_slverr[frame.tile_key(
+                                    burst.plane, burst.row, burst.col+t)] ? 2'b10 : 2'b00);
     end
     return txn;
   endfunction

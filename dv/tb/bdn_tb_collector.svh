@@ -87,8 +87,8 @@ class bdn_tb_job_stats;
 endclass
 
 class bdn_tb_collector;
-  bdn_tb_txn       reads              [$];
-  bdn_tb_txn       writes             [$];
+  bdn_tb_txn       reads               [$];
+  bdn_tb_txn       writes              [$];
   bdn_tb_job_stats jobs[int];
   int unsigned     read_seq;
   int unsigned     write_seq;
@@ -129,7 +129,8 @@ class bdn_tb_collector;
   // With first_per_tile only the first error of a tile is printed
   function bit repeated(bdn_tb_txn txn, int per_tile);
     string key;
-    key = $sformatf("j%0d/%0d/%0d/%0d", txn.job, txn.plane, txn.row, txn.col + txn.received / per_tile);
+    key = $sformatf("j%0d/%0d/%0d/%0d", txn.job, txn.plane, txn.row,
+                    txn.col + txn.received / per_tile);
     if (first_per_tile && wrong_tiles.exists(key)) begin
       errors++;
       return 1'b1;
@@ -173,10 +174,10 @@ class bdn_tb_collector;
   // Reads come back whole and in AR order, so every beat belongs to the
   // oldest outstanding read
   function void arrive_read_beat(int id, bit [127:0] data, bit [1:0] resp, bit last, longint now);
-    bdn_tb_txn       txn;
-    bdn_tb_job_stats stats;
-    int              per_tile;
-    bit        [1:0] expect_resp;
+    bdn_tb_txn             txn;
+    bdn_tb_job_stats       stats;
+    int                    per_tile;
+    bit              [1:0] expect_resp;
     if (reads.size() == 0) begin
       error($sformatf("R beat id %0d with no read outstanding (duplicate)", id));
       return;
@@ -227,8 +228,9 @@ class bdn_tb_collector;
         );
     end
     if (txn.received < txn.expected.size() && data != txn.expected[txn.received]) data_mismatches++;
-    if (txn.received < txn.expected.size() && data != txn.expected[txn.received] &&
-        !repeated(txn, per_tile)) begin
+    if (txn.received < txn.expected.size() && data != txn.expected[txn.received] && !repeated(
+            txn, per_tile
+        )) begin
       error($sformatf(
             "read seq %0d tile %0d/%0d/%0d beat %0d: got %032h expected %032h%s",
             txn.seq,

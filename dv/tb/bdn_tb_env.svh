@@ -20,7 +20,7 @@ class bdn_tb_env;
   int                     illegal_reads;
   bdn_tb_fault_t          expected_faults[$];
   // Causes logged per "tag/plane/row/col"
-  int                     logged[string][$];
+  int                     logged[string]     [$];
 
   function new(virtual bdn_tb_apb_if apb_vif, virtual bdn_tb_axi_if #(32, 6, 128) codec_vif,
                virtual bdn_tb_axi_if #(40, 6, 128) dram_vif, virtual bdn_tb_reset_if reset_vif,
@@ -355,8 +355,9 @@ class bdn_tb_env;
   endfunction
 
   task automatic service_irq();
-    bit [31:0] status;
-    bit [31:0] entry;
+    bit    [31:0] status;
+    bit    [31:0] entry;
+    string        key;
     if (!vif.irq) return;
     apb.read(12'h00C, status);
     if (status[1] || status[3]) begin
@@ -364,8 +365,8 @@ class bdn_tb_env;
         apb.read(12'h018, entry);
         if (!entry[31]) break;
         faults++;
-        logged[$sformatf("t%0d/%0d/%0d/%0d", entry[23:16], entry[15], entry[14:6], entry[5:0])].push_back(
-            int'(entry[27:24]));
+        key = $sformatf("t%0d/%0d/%0d/%0d", entry[23:16], entry[15], entry[14:6], entry[5:0]);
+        logged[key].push_back(int'(entry[27:24]));
         if (match_fault(entry)) continue;
         if (int'(entry[27:24]) == allowed_cause) begin
           allowed_faults++;

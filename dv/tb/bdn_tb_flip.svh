@@ -11,9 +11,9 @@ typedef struct {
 } bdn_tb_flip_t;
 
 bdn_tb_flip_t flip_requests[$];
-bit           read_gate     [int];
-int           flip_errors = 0;
-int           flips_done = 0;
+bit read_gate[int];
+int flip_errors = 0;
+int flips_done = 0;
 
 // Handshake numbers of the DRAM reads that the DRAM model dropped
-bit           dropped_reads [int];
+bit dropped_reads[int];

@@ -108,7 +108,7 @@ class bdn_tb_frame;
         end
         set_sample(plane, 4 * row + i / 32, 32 * col + i % 32, value);
       end
-      tile_known[tile_key(plane, row, col)] = 1'b1;
+      tile_known[tile_key(plane, row, col)]  = 1'b1;
       tile_slverr[tile_key(plane, row, col)] = tag == "S";
       tiles++;
     end

@@ -14,12 +14,12 @@ module bdn_tb_ring_flip (
   localparam longint ArmLimit = 200_000;
   localparam longint LandLimit = 20_000;
 
-  longint       cycle = 0;
-  logic [136:0] code_q;
-  int           bits_q   [    2];
-  logic         scan_q = 1'b0;
-  int           active = -1;
-  int           hits_q   [Banks];
+  longint         cycle = 0;
+  logic   [136:0] code_q;
+  int             bits_q        [    2];
+  logic           scan_q = 1'b0;
+  int             active = -1;
+  int             hits_q        [Banks];
 
   // Each bank scans for the encoded word and flips every copy
   for (genvar bank = 0; bank < Banks; bank++) begin : g_scan
@@ -29,8 +29,10 @@ module bdn_tb_ring_flip (
       if (scan_q) begin
         for (int address = 0; address < Words; address++) begin
           if (bdn_tb_top.u_dut.u_ring.g_bank[bank].u_bank.u_ram.memory_q[address] == code_q) begin
-            bdn_tb_top.u_dut.u_ring.g_bank[bank].u_bank.u_ram.test_flip(11'(address), 8'(bits_q[0]));
-            bdn_tb_top.u_dut.u_ring.g_bank[bank].u_bank.u_ram.test_flip(11'(address), 8'(bits_q[1]));
+            bdn_tb_top.u_dut.u_ring.g_bank[bank].u_bank.u_ram.test_flip(11'(address),
+                                                                        8'(bits_q[0]));
+            bdn_tb_top.u_dut.u_ring.g_bank[bank].u_bank.u_ram.test_flip(11'(address),
+                                                                        8'(bits_q[1]));
             count++;
           end
         end
@@ -46,10 +48,10 @@ module bdn_tb_ring_flip (
     // Arm on the slot's first record read
     if (ar_handshake)
       foreach (flip_requests[i])
-        if (flip_requests[i].slot == longint'(araddr) && flip_requests[i].armed == 0) begin
-          flip_requests[i].armed = cycle;
-          flip_requests[i].next_scan = cycle + 8;
-        end
+      if (flip_requests[i].slot == longint'(araddr) && flip_requests[i].armed == 0) begin
+        flip_requests[i].armed = cycle;
+        flip_requests[i].next_scan = cycle + 8;
+      end
 
     // Result of the scan started two cycles ago
     if (active >= 0 && !scan_q) begin

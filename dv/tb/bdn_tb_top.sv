@@ -111,9 +111,9 @@ module bdn_tb_top;
   bdn_tb_env      env;
   bdn_tb_campaign campaign;
   bdn_tb_case     cfg;
-  string      test;
-  string      case_dir;
-  longint     seed;
+  string          test;
+  string          case_dir;
+  longint         seed;
 
   // 400 MHz
   initial clk = 1'b0;

@@ -102,8 +102,11 @@ module bdn_tb_axi_check #(
         int id;
         id = int'(rid);
         if (DROPS)
-          while (ar_numbers.exists(id) && ar_numbers[id].size() > 0 &&
-                 bdn_tb_pkg::dropped_reads.exists(ar_numbers[id][0])) begin
+          while (ar_numbers.exists(
+              id
+          ) && ar_numbers[id].size() > 0 && bdn_tb_pkg::dropped_reads.exists(
+              ar_numbers[id][0]
+          )) begin
             void'(ar_numbers[id].pop_front());
             void'(ar_lens[id].pop_front());
           end
