@@ -123,7 +123,7 @@ class Job:
     def record(self, tile):
         return dram.read_record(self.image, self.ref_bases[tile[0]], *tile[1:])
 
-    def flip_bits(self, address, count, bits):
+    def flip_bits(self, address, bits):
         for bit in bits:
             value = self.image.read(address + bit // 8, 1)[0] ^ (1 << (bit % 8))
             self.image.write(address + bit // 8, [value])
@@ -143,12 +143,12 @@ class Job:
         if kind == "record_flip":
             count = int(self.rng.integers(1, 4))
             bits = sorted(int(b) for b in self.rng.choice(len(words) * 128, count, replace=False))
-            self.flip_bits(slot, count, bits)
+            self.flip_bits(slot, bits)
             text = f"record bits {','.join(map(str, bits))} flipped"
         elif kind == "header_flip":
             count = int(self.rng.integers(1, 4))
             bits = sorted(int(b) for b in self.rng.choice(16, count, replace=False))
-            self.flip_bits(header_addr, count, bits)
+            self.flip_bits(header_addr, bits)
             text = f"header {header:04x} bits {','.join(map(str, bits))} flipped"
         elif kind == "header_corrupt":
             choice = int(self.rng.integers(0, 3))
@@ -250,7 +250,7 @@ class Job:
         slot = dram.slot_address(self.ref_bases[plane], row, col)
         count = int(self.rng.integers(4, 17))
         bits = sorted(int(b) for b in self.rng.choice(len(words) * 128, count, replace=False))
-        self.flip_bits(slot, count, bits)
+        self.flip_bits(slot, bits)
         cause = self.model_cause(tile)
         text = f"{count} record bits {','.join(map(str, bits))} flipped"
         if cause is not None:

@@ -242,7 +242,7 @@ class bdn_tb_campaign extends bdn_tb_env;
     );
   endfunction
 
-  task automatic run();
+  virtual task automatic run();
     bit [31:0] value;
     apb.read(12'h000, value);
     if (value != 32'hBDF0_0001) error($sformatf("ID reads %08h", value));

@@ -190,12 +190,12 @@ class bdn_tb_codec;
             $sformatf(
             "no expected data for reference tile %0d/%0d/%0d", burst.plane, burst.row, burst.col + t
             ));
-      for (int b = 0; b < per_tile; b++)
-      txn.expected.push_back(frame.beat(burst.plane, burst.row, burst.col + t, b));
-      if (is_read)
-        repeat (per_tile)
-        txn.expected_resp.push_back(frame.tile_slverr[frame.tile_key(
-                                    burst.plane, burst.row, burst.col+t)] ? 2'b10 : 2'b00);
+      for (int b = 0; b < per_tile; b++) begin
+        txn.expected.push_back(frame.beat(burst.plane, burst.row, burst.col + t, b));
+        if (is_read)
+          txn.beat_resp.push_back(
+              frame.tile_slverr[frame.tile_key(burst.plane, burst.row, burst.col + t)] ? 2'b10 : 2'b00);
+      end
     end
     return txn;
   endfunction

@@ -19,7 +19,7 @@ class bdn_tb_txn;
   int                  strobe_beat        = -1;
   bit                  resp_any;
   bit          [127:0] expected      [$];
-  bit          [  1:0] expected_resp [$];
+  bit          [  1:0] beat_resp     [$];
 endclass
 
 // Per-job figures
@@ -197,7 +197,7 @@ class bdn_tb_collector;
             txn.col,
             id
             ));
-    expect_resp = txn.received < txn.expected_resp.size() ? txn.expected_resp[txn.received] :
+    expect_resp = txn.received < txn.beat_resp.size() ? txn.beat_resp[txn.received] :
         txn.expect_resp;
     if (resp != expect_resp && !repeated(txn, per_tile)) begin
       error($sformatf(

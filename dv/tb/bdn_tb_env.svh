@@ -626,7 +626,7 @@ class bdn_tb_env;
     collector.jobs.delete(desc.index);
   endtask
 
-  task automatic run();
+  virtual task automatic run();
     bit [31:0] value;
     foreach (cfg.preloads[i]) if (!dram.preload(cfg.preloads[i])) error("preload failed");
     dram.rules = cfg.dram_rules;

@@ -72,7 +72,7 @@ class bdn_tb_frame;
   endfunction
 
   // Expected reads: "R <plane> <row> <col>" followed by 128 samples, or "S"
-  // for a tile whose beats come with SLVERR
+  // for a tile that reads back with SLVERR on every beat
   function bit load_reads(string path);
     int    fd;
     int    plane;

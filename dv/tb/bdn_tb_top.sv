@@ -108,12 +108,11 @@ module bdn_tb_top;
       .araddr      (dram_if.araddr)
   );
 
-  bdn_tb_env      env;
-  bdn_tb_campaign campaign;
-  bdn_tb_case     cfg;
-  string          test;
-  string          case_dir;
-  longint         seed;
+  bdn_tb_env  env;
+  bdn_tb_case cfg;
+  string      test;
+  string      case_dir;
+  longint     seed;
 
   // 400 MHz
   initial clk = 1'b0;
@@ -147,6 +146,7 @@ module bdn_tb_top;
       $fatal(1, "case");
     end
     if (cfg.campaign) begin
+      bdn_tb_campaign campaign;
       campaign = new(apb_if, codec_if, dram_if, reset_if, test, seed, cfg);
       env = campaign;
     end else begin
@@ -158,8 +158,7 @@ module bdn_tb_top;
     reset_if.rst_n = 1'b1;
     repeat (10) @(posedge clk);
 
-    if (campaign != null) campaign.run();
-    else env.run();
+    env.run();
 
     errors = env.total_errors();
     $display("[tb] %0d jobs, %0d cycles, %0d errors, %0d faults logged", env.jobs_done, env.cycle,
