@@ -91,12 +91,13 @@ class Job:
         self.failed_targets = set()
         self.stale = 0
         self.injected = 0
+        self.number = 0
 
     def tiles(self):
         return [(p, r, c) for p in (0, 1) for r in range(self.rows[p]) for c in range(self.cols)]
 
     def note(self, tag, tile, text):
-        self.notes.append(f"note {tag} {tile[0]} {tile[1]} {tile[2]} job {self.index} {text}")
+        self.notes.append(f"note {tag} {tile[0]} {tile[1]} {tile[2]} job {self.index} fault {self.number}: {text}")
 
     def expect(self, tile, tag, cause, recovered=-1):
         self.faults.append(f"fault {tile[0]} {tile[1]} {tile[2]} {tile[2]} {tag} {cause} {recovered}")
@@ -299,7 +300,7 @@ class Job:
     def place(self, mode, count):
         tiles = self.tiles()
         if mode == "detection":
-            for index in self.rng.permutation(len(tiles))[:count]:
+            for self.number, index in enumerate(self.rng.permutation(len(tiles))[:count]):
                 self.detection_trial(tiles[int(index)])
             self.injected = count
             return
@@ -343,6 +344,7 @@ class Job:
                     used_target.add(tile)
                 self.target_fault(kind, tile)
             placed += 1
+            self.number = placed
         self.injected = placed
 
     # Files

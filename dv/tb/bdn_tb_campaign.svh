@@ -262,10 +262,11 @@ class bdn_tb_campaign extends bdn_tb_env;
     if (trial_tiles.size() > 0) report_detection();
     else
       $display(
-          "RESULT campaign: %0d faults injected over %0d jobs, %0d records logged, %0d errors",
+          "RESULT campaign: %0d of %0d faults reported and concealed as expected over %0d jobs, %0d errors on unaffected tiles, %0d errors in all",
+          injected - collector.failed_faults.size(),
           injected,
           cfg.jobs.size(),
-          faults,
+          collector.unaffected_errors,
           total_errors()
       );
   endtask

@@ -87,8 +87,8 @@ class bdn_tb_job_stats;
 endclass
 
 class bdn_tb_collector;
-  bdn_tb_txn       reads               [$];
-  bdn_tb_txn       writes              [$];
+  bdn_tb_txn       reads                 [$];
+  bdn_tb_txn       writes                [$];
   bdn_tb_job_stats jobs[int];
   int unsigned     read_seq;
   int unsigned     write_seq;
@@ -103,6 +103,10 @@ class bdn_tb_collector;
   string           notes[string];
   bit              wrong_tiles[string];
   bit              first_per_tile;
+  // Injected faults with an error on one of their tiles, by the note's
+  // "job J fault N" head, and errors on tiles without a fault
+  bit              failed_faults[string];
+  int              unaffected_errors;
 
   function new();
     errors = 0;
@@ -113,6 +117,7 @@ class bdn_tb_collector;
     next_write_arrival = 0;
     data_mismatches = 0;
     first_per_tile = 1'b0;
+    unaffected_errors = 0;
   endfunction
 
   function bdn_tb_job_stats job(int index);
@@ -139,10 +144,21 @@ class bdn_tb_collector;
     return 1'b0;
   endfunction
 
+  // Note of a tile in an error message, which also counts the error
   function string note(int job, int plane, int row, int col);
-    string key;
-    key = $sformatf("j%0d/%0d/%0d/%0d", job, plane, row, col);
-    return notes.exists(key) ? {" (", notes[key], ")"} : "";
+    return noted($sformatf("j%0d/%0d/%0d/%0d", job, plane, row, col));
+  endfunction
+
+  function string noted(string key);
+    int head;
+    if (!notes.exists(key)) begin
+      unaffected_errors++;
+      return "";
+    end
+    head = 0;
+    while (head < notes[key].len() && notes[key][head] != ":") head++;
+    failed_faults[notes[key].substr(0, head-1)] = 1'b1;
+    return {" (", notes[key], ")"};
   endfunction
 
   function void depart_read(bdn_tb_txn txn, longint now);

@@ -349,9 +349,7 @@ class bdn_tb_env;
 
   // Injected fault of a tile, by its tag, for the error messages
   function string fault_note(int tag, int plane, int row, int col);
-    string key;
-    key = $sformatf("t%0d/%0d/%0d/%0d", tag, plane, row, col);
-    return collector.notes.exists(key) ? {" (", collector.notes[key], ")"} : "";
+    return collector.noted($sformatf("t%0d/%0d/%0d/%0d", tag, plane, row, col));
   endfunction
 
   task automatic service_irq();
