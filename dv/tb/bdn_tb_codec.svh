@@ -307,12 +307,12 @@ class bdn_tb_codec;
       burst = job.reads[0];
       hold  = 1'b0;
       if (burst.wait_idle && collector.reads.size() > 0) hold = 1'b1;
-      for (int t = 0; t < burst.tiles; t++)
-      if (read_gate.exists((burst.plane * 512 + burst.row) * 64 + burst.col + t)) hold = 1'b1;
       else if (ar_wait < burst.wait_before) begin
         ar_wait++;
         hold = 1'b1;
       end
+      for (int t = 0; t < burst.tiles; t++)
+      if (read_gate.exists((burst.plane * 512 + burst.row) * 64 + burst.col + t)) hold = 1'b1;
       if (!hold) begin
         void'(job.reads.pop_front());
         ar_wait = 0;
