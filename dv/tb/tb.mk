@@ -1,7 +1,7 @@
 # Top-level testbench targets, included by the top Makefile
 
 TB_TESTS ?= smoke_nv12 smoke_p010 readback_hits wrap jobs_back_to_back latency reset_traffic frame_end \
-  rewrite_tiles parity_repeat late_write_response rejected_burst job_switch_late
+  rewrite_tiles parity_repeat late_write_response rejected_burst job_switch_late campaign_ci detection_ci
 TB_SEED ?= 1
 
 # Every test runs, and the target fails if any of them did
