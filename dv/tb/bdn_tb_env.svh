@@ -357,7 +357,10 @@ class bdn_tb_env;
     bit    [31:0] entry;
     string        key;
     if (!vif.irq) return;
+    // Clear the status before draining, so that a record logged during the
+    // drain raises the interrupt again
     apb.read(12'h00C, status);
+    apb.write(12'h00C, status);
     if (status[1] || status[3]) begin
       forever begin
         apb.read(12'h018, entry);
@@ -387,7 +390,6 @@ class bdn_tb_env;
       end
     end
     if (status[2]) error("abort_done raised without an abort");
-    apb.write(12'h00C, status);
   endtask
 
   task automatic wait_status(bit [31:0] mask, bit [31:0] value, string what);
