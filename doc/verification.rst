@@ -107,6 +107,11 @@ Test                    What it checks
 ``intra_skip``          A skip far down a 64x2048 frame, then ring hits again,
                         with their first-beat latency
 ``perf_p010``           A 1920x1088 P010 frame with DRAM latency 100 to 250
+``campaign_ci``         300 injected faults over full jobs (corrupt records and
+                        headers, error, dropped and late responses, ring
+                        double-bit errors), checked for tile, cause,
+                        concealment and unaffected data
+``detection_ci``        1,000 random corruptions of 4 to 16 record bits
 ======================  =========================================================
 
 After every top-level run, the DRAM read trace and the counters read at each
@@ -116,6 +121,10 @@ row is in its window, the region's sectors, and the counter values or bounds
 that do not depend on timing. The check allows 64 cycles between the AR
 handshake of a read that moves a window and the last prefetch read that the
 move may still let through, and 8 cycles between an access and its count.
+
+``make campaign`` runs the full campaign of 5,000 faults and the detection
+measurement over 10,000 trials. The testbench document describes the fault
+kinds and checks.
 
 Unit runs are listed by their benches' ``run.sh`` scripts in ``dv/unit``.
 
@@ -130,8 +139,6 @@ feature behind them is not built:
   the full tile row and be dropped when the row slot holds another row by the
   time the read ends. The planned test runs a 32-row chroma window, starts a
   verify read at row 0 and advances the window to row 32 before it ends.
-* The fault campaign of 5,000 injected faults and the detection measurement of
-  random corruptions of four or more bits.
 * Abort with 32 reads outstanding and a write retry pending, and an abort
   during a job switch.
 * The round trip proof through the record assembler and the record load

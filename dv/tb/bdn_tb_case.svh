@@ -37,6 +37,7 @@ class bdn_tb_job_desc;
   bdn_tb_fault_t faults[$];
   string expect_path;
   string reads_path;
+  string campaign_path;
   string read_pattern;
   bit    reads_first;
   int    read_delay;
@@ -71,6 +72,7 @@ class bdn_tb_job_desc;
     alt_chroma = "";
     expect_path = "none";
     reads_path = "none";
+    campaign_path = "";
     read_pattern = "none";
     reads_first = 1'b0;
     read_delay = 0;
@@ -105,6 +107,7 @@ class bdn_tb_case;
   int                reset_job;
   int                reset_after;
   int                expect_stale;
+  bit                campaign;
   bdn_tb_dram_rule_t dram_rules      [ $];
   string             scenario;
   int                scenario_args   [ $];
@@ -128,6 +131,7 @@ class bdn_tb_case;
     reset_after = 0;
     expect_stale = 0;
     scenario = "";
+    campaign = 1'b0;
     write_source = new();
     read_source = new();
     errors = 0;
@@ -179,6 +183,10 @@ class bdn_tb_case;
         "scenario_arg": begin
           void'($sscanf(line, "%s %d", key, a));
           scenario_args.push_back(a);
+        end
+        "campaign": begin
+          if (job == null) void'($sscanf(line, "%s %d", key, campaign));
+          else void'($sscanf(line, "%s %s", key, job.campaign_path));
         end
         "dram_rule": begin
           bdn_tb_dram_rule_t rule;

@@ -197,8 +197,8 @@ class bdn_tb_codec;
       for (int b = 0; b < per_tile; b++) begin
         txn.expected.push_back(frame.beat(burst.plane, burst.row, burst.col + t, b));
         if (is_read)
-          txn.beat_resp.push_back(frame.tile_slverr[frame.tile_key(
-                                  burst.plane, burst.row, burst.col+t)] ? 2'b10 : 2'b00);
+          txn.beat_resp.push_back(
+              frame.tile_slverr[frame.tile_key(burst.plane, burst.row, burst.col + t)] ? 2'b10 : 2'b00);
       end
     end
     return txn;
@@ -323,6 +323,8 @@ class bdn_tb_codec;
         ar_wait++;
         hold = 1'b1;
       end
+      for (int t = 0; t < burst.tiles; t++)
+      if (read_gate.exists((burst.plane * 512 + burst.row) * 64 + burst.col + t)) hold = 1'b1;
       if (!hold) begin
         void'(job.reads.pop_front());
         ar_wait = 0;

@@ -90,8 +90,8 @@ class bdn_tb_job_stats;
 endclass
 
 class bdn_tb_collector;
-  bdn_tb_txn       reads              [$];
-  bdn_tb_txn       writes             [$];
+  bdn_tb_txn       reads                 [$];
+  bdn_tb_txn       writes                [$];
   bdn_tb_job_stats jobs[int];
   int unsigned     read_seq;
   int unsigned     write_seq;
@@ -104,6 +104,14 @@ class bdn_tb_collector;
   int              repair_resp[int];
   // Tiles of reads outstanding at an abort, returned with data or concealed
   int              abort_tiles        [2];
+  // Injected fault of a tile by "job/plane/row/col", and tiles read wrong
+  string           notes[string];
+  bit              wrong_tiles[string];
+  bit              first_per_tile;
+  // Injected faults with an error on one of their tiles, by the note's
+  // "job J fault N" head, and errors on tiles without a fault
+  bit              failed_faults[string];
+  int              unaffected_errors;
 
   function new();
     errors = 0;
@@ -113,6 +121,8 @@ class bdn_tb_collector;
     next_read_arrival = 0;
     next_write_arrival = 0;
     data_mismatches = 0;
+    first_per_tile = 1'b0;
+    unaffected_errors = 0;
   endfunction
 
   function bdn_tb_job_stats job(int index);
@@ -124,6 +134,36 @@ class bdn_tb_collector;
     errors++;
     if (errors <= max_errors_shown) $display("[tb] ERROR %s", text);
     if (errors == max_errors_shown) $display("[tb] further errors are counted only");
+  endfunction
+
+  // With first_per_tile only the first error of a tile is printed
+  function bit repeated(bdn_tb_txn txn, int per_tile);
+    string key;
+    key = $sformatf("j%0d/%0d/%0d/%0d", txn.job, txn.plane, txn.row,
+                    txn.col + txn.received / per_tile);
+    if (first_per_tile && wrong_tiles.exists(key)) begin
+      errors++;
+      return 1'b1;
+    end
+    wrong_tiles[key] = 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Note of a tile in an error message, which also counts the error
+  function string note(int job, int plane, int row, int col);
+    return noted($sformatf("j%0d/%0d/%0d/%0d", job, plane, row, col));
+  endfunction
+
+  function string noted(string key);
+    int head;
+    if (!notes.exists(key)) begin
+      unaffected_errors++;
+      return "";
+    end
+    head = 0;
+    while (head < notes[key].len() && notes[key][head] != ":") head++;
+    failed_faults[notes[key].substr(0, head-1)] = 1'b1;
+    return {" (", notes[key], ")"};
   endfunction
 
   function void depart_read(bdn_tb_txn txn, longint now);
@@ -155,9 +195,10 @@ class bdn_tb_collector;
   // Reads come back whole and in AR order, so every beat belongs to the
   // oldest outstanding read
   function void arrive_read_beat(int id, bit [127:0] data, bit [1:0] resp, bit last, longint now);
-    bdn_tb_txn       txn;
-    bdn_tb_job_stats stats;
-    int              per_tile;
+    bdn_tb_txn             txn;
+    bdn_tb_job_stats       stats;
+    int                    per_tile;
+    bit              [1:0] expect_resp;
     if (reads.size() == 0) begin
       error($sformatf("R beat id %0d with no read outstanding (duplicate)", id));
       return;
@@ -177,18 +218,25 @@ class bdn_tb_collector;
             txn.col,
             id
             ));
-    if (txn.lenient) check_lenient_beat(txn, data, resp, per_tile);
-    else if (resp != (txn.received < txn.beat_resp.size() ? txn.beat_resp[txn.received] : txn.expect_resp))
+    expect_resp = txn.received < txn.beat_resp.size() ? txn.beat_resp[txn.received] :
+        txn.expect_resp;
+    if (txn.lenient) begin
+      check_lenient_beat(txn, data, resp, per_tile);
+    end else if (resp != expect_resp && !repeated(txn, per_tile)) begin
       error($sformatf(
-            "read seq %0d beat %0d resp %0d, %0d expected (tile %0d/%0d/%0d)",
+            "read seq %0d beat %0d resp %0d, %0d expected (tile %0d/%0d/%0d)%s",
             txn.seq,
             txn.received,
             resp,
-            txn.received < txn.beat_resp.size() ? txn.beat_resp[txn.received] : txn.expect_resp,
+            expect_resp,
             txn.plane,
             txn.row,
-            txn.col
+            txn.col + txn.received / per_tile,
+            note(
+                txn.job, txn.plane, txn.row, txn.col + txn.received / per_tile
+            )
             ));
+    end
     if (txn.received == 0) begin
       txn.first_arrival = now;
       stats.read_first.add(now - txn.departure);
@@ -202,17 +250,22 @@ class bdn_tb_collector;
             now - txn.departure
         );
     end
-    if (!txn.lenient && txn.received < txn.expected.size() && data != txn.expected[txn.received]) begin
+    if (!txn.lenient && txn.received < txn.expected.size() && data != txn.expected[txn.received])
       data_mismatches++;
+    if (!txn.lenient && txn.received < txn.expected.size() && data != txn.expected[txn.received]
+        && !repeated(txn, per_tile)) begin
       error($sformatf(
-            "read seq %0d tile %0d/%0d/%0d beat %0d: got %032h expected %032h",
+            "read seq %0d tile %0d/%0d/%0d beat %0d: got %032h expected %032h%s",
             txn.seq,
             txn.plane,
             txn.row,
             txn.col + txn.received / per_tile,
             txn.received % per_tile,
             data,
-            txn.expected[txn.received]
+            txn.expected[txn.received],
+            note(
+                txn.job, txn.plane, txn.row, txn.col + txn.received / per_tile
+            )
             ));
     end
     txn.running = crc32_beat(txn.running, data);

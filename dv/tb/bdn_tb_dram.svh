@@ -2,7 +2,8 @@
 
 // A DRAM transaction that gets a chosen response and latency, picked by
 // kind (W or R), address and the how-many-th access of that address it is
-// (0 for every access)
+// (0 for every access). A negative response drops the transaction, so it is
+// never answered.
 typedef struct {
   string  kind;
   longint addr;
@@ -20,6 +21,7 @@ class bdn_tb_dram_txn;
   longint       ready;
   longint       issued;
   bit     [1:0] resp;
+  bit           drop;
 endclass
 
 typedef struct {
@@ -163,6 +165,7 @@ class bdn_tb_dram;
           (rules[i].nth == count || rules[i].nth == 0)) begin
         txn.ready = now + longint'(rules[i].latency);
         txn.resp  = 2'(rules[i].resp);
+        txn.drop  = rules[i].resp < 0;
         $display("[tb] dram: %s %010h access %0d gets resp %0d after %0d cycles (cycle %0d)", kind,
                  txn.addr, count, rules[i].resp, rules[i].latency, now);
       end
@@ -314,7 +317,7 @@ class bdn_tb_dram;
         if (write_bursts_at.exists(txn.addr)) write_bursts_at[txn.addr]++;
         else write_bursts_at[txn.addr] = 1;
         apply_rules("W", txn, write_bursts_at[txn.addr]);
-        if (write_drop_pct > 0 && rng.percent(write_drop_pct)) dropped++;
+        if (txn.drop || (write_drop_pct > 0 && rng.percent(write_drop_pct))) dropped++;
         else b_pending.push_back(txn);
       end
     end
@@ -360,7 +363,11 @@ class bdn_tb_dram;
       apply_rules("R", txn, read_bursts_at[txn.addr]);
       outstanding_reads++;
       if (outstanding_reads > max_outstanding_reads) max_outstanding_reads = outstanding_reads;
-      if (read_drop_pct > 0 && rng.percent(read_drop_pct)) dropped++;
+      if (txn.drop) begin
+        dropped++;
+        outstanding_reads--;
+        dropped_reads[read_bursts] = 1'b1;
+      end else if (read_drop_pct > 0 && rng.percent(read_drop_pct)) dropped++;
       else r_pending.push_back(txn);
     end
 

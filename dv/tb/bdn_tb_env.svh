@@ -21,6 +21,8 @@ class bdn_tb_env;
   int                     illegal_reads;
   int                     expected_overflow;
   bdn_tb_fault_t          expected_faults   [$];
+  // Causes logged per "tag/plane/row/col"
+  int                     logged            [string] [$];
 
   function new(virtual bdn_tb_apb_if apb_vif, virtual bdn_tb_axi_if #(32, 6, 128) codec_vif,
                virtual bdn_tb_axi_if #(40, 6, 128) dram_vif, virtual bdn_tb_reset_if reset_vif,
@@ -351,16 +353,27 @@ class bdn_tb_env;
     return 1'b0;
   endfunction
 
+  // Injected fault of a tile, by its tag, for the error messages
+  function string fault_note(int tag, int plane, int row, int col);
+    return collector.noted($sformatf("t%0d/%0d/%0d/%0d", tag, plane, row, col));
+  endfunction
+
   virtual task automatic service_irq();
-    bit [31:0] status;
-    bit [31:0] entry;
+    bit    [31:0] status;
+    bit    [31:0] entry;
+    string        key;
     if (!vif.irq) return;
+    // Clear the status before draining, so that a record logged during the
+    // drain raises the interrupt again
     apb.read(12'h00C, status);
+    apb.write(12'h00C, status);
     if (status[1] || status[3]) begin
       forever begin
         apb.read(12'h018, entry);
         if (!entry[31]) break;
         faults++;
+        key = $sformatf("t%0d/%0d/%0d/%0d", entry[23:16], entry[15], entry[14:6], entry[5:0]);
+        logged[key].push_back(int'(entry[27:24]));
         if (match_fault(entry)) continue;
         if (int'(entry[27:24]) == allowed_cause) begin
           allowed_faults++;
@@ -369,18 +382,20 @@ class bdn_tb_env;
           continue;
         end
         error($sformatf(
-              "fault logged: plane %0d row %0d col %0d tag %0d cause %0d recovered %0d",
+              "fault logged: plane %0d row %0d col %0d tag %0d cause %0d recovered %0d%s",
               entry[15],
               entry[14:6],
               entry[5:0],
               entry[23:16],
               entry[27:24],
-              entry[28]
+              entry[28],
+              fault_note(
+                  int'(entry[23:16]), int'(entry[15]), int'(entry[14:6]), int'(entry[5:0])
+              )
               ));
       end
     end
     if (status[2]) error("abort_done raised without an abort");
-    apb.write(12'h00C, status);
   endtask
 
   task automatic wait_status(bit [31:0] mask, bit [31:0] value, string what);
@@ -560,14 +575,20 @@ class bdn_tb_env;
       error($sformatf("STALE_COUNT %0d, %0d expected", value, cfg.expect_stale));
     foreach (expected_faults[i])
       error($sformatf(
-            "expected fault not logged: plane %0d row %0d col %0d to %0d tag %0d cause %0d recovered %0d",
+            "expected fault not logged: plane %0d row %0d col %0d to %0d tag %0d cause %0d recovered %0d%s",
             expected_faults[i].plane,
             expected_faults[i].row,
             expected_faults[i].col_low,
             expected_faults[i].col_high,
             expected_faults[i].tag,
             expected_faults[i].cause,
-            expected_faults[i].recovered
+            expected_faults[i].recovered,
+            fault_note(
+                expected_faults[i].tag,
+                expected_faults[i].plane,
+                expected_faults[i].row,
+                expected_faults[i].col_low
+            )
             ));
     apb.read(12'h028, value);
     if (value != illegal_reads)

@@ -6,6 +6,7 @@ package bdn_tb_pkg;
   // outstanding, which the port checker must let through
   bit injected_r_beat;
 
+  `include "bdn_tb_flip.svh"
   `include "bdn_tb_random.svh"
   `include "bdn_tb_stats.svh"
   `include "bdn_tb_frame.svh"
@@ -17,5 +18,6 @@ package bdn_tb_pkg;
   `include "bdn_tb_case.svh"
   `include "bdn_tb_env.svh"
   `include "bdn_tb_directed.svh"
+  `include "bdn_tb_campaign.svh"
 
 endpackage

@@ -102,6 +102,12 @@ module bdn_tb_top;
       .irq          (apb_if.irq)
   );
 
+  bdn_tb_ring_flip u_ring_flip (
+      .clk         (clk),
+      .ar_handshake(dram_if.arvalid && dram_if.arready),
+      .araddr      (dram_if.araddr)
+  );
+
   bdn_tb_env  env;
   bdn_tb_case cfg;
   string      test;
@@ -143,6 +149,10 @@ module bdn_tb_top;
       bdn_tb_directed directed;
       directed = new(apb_if, codec_if, dram_if, reset_if, test, seed, cfg);
       env = directed;
+    end else if (cfg.campaign) begin
+      bdn_tb_campaign campaign;
+      campaign = new(apb_if, codec_if, dram_if, reset_if, test, seed, cfg);
+      env = campaign;
     end else begin
       env = new(apb_if, codec_if, dram_if, reset_if, test, seed, cfg);
     end
