@@ -432,7 +432,10 @@ module bdn_fetch_tracker
     end
   end
 
-  // A quarantined tracker has already ended its read
-  assign tracker_idle = (busy_q == '0) && !event_valid_q && !r_valid && (fault_count == '0);
+  // A quarantined tracker has already ended its read. A beat waiting in the
+  // response skid with no busy tracker is stale and is dropped without
+  // effect, so it does not count as work. Counting it would raise the unit
+  // again after a drain whenever late data of a timed-out read arrived.
+  assign tracker_idle = (busy_q == '0) && !event_valid_q && (fault_count == '0);
 
 endmodule

@@ -5,6 +5,7 @@
 
 module bdn_fetch_tb;
   import bdn_pkg::*;
+  import bdn_fetch_pkg::*;
 
   localparam int WIDTH = 8;
   localparam int HEIGHT = 16;
@@ -21,6 +22,7 @@ module bdn_fetch_tb;
     longint due;
     bit error;
     bit late;
+    bit near_timeout;
   } response_t;
 
   typedef struct {
@@ -854,6 +856,32 @@ module bdn_fetch_tb;
   int stale_count = 0;
   int late_count = 0;
 
+  // With +edge a tenth of the reads answer within 12 cycles either side of
+  // their timeout. Such a tile or header row may end in a timeout.
+  bit edge_mode;
+  bit edge_tile[2][HEIGHT][WIDTH];
+  bit edge_row[2][HEIGHT];
+  int edge_early = 0;
+  int edge_late = 0;
+  int ar_count = 0;
+  int end_count = 0;
+
+  initial edge_mode = $test$plusargs("edge");
+
+  function automatic void mark_edge(logic [DRAM_ADDR_W-1:0] addr);
+    logic [DRAM_ADDR_W-1:0] offset;
+    for (int p = 0; p < 2; p++) begin
+      offset = addr - {job_desc.reference_header_base[p], 12'h000};
+      if (addr >= {job_desc.reference_header_base[p], 12'h000} && offset < 40'h1_0000) begin
+        edge_row[p][int'(offset[15:7])] = 1'b1;
+      end
+      offset = addr - {job_desc.reference_data_base[p], 12'h000};
+      if (addr >= {job_desc.reference_data_base[p], 12'h000} && offset < 40'h80_0000) begin
+        edge_tile[p][int'(offset[22:14])][int'(offset[13:8])] = 1'b1;
+      end
+    end
+  endfunction
+
   function automatic logic [AXI_DATA_W-1:0] dram_beat(logic [DRAM_ADDR_W-1:0] addr, int beat,
                                                       output bit error, output bit drop);
     logic [DRAM_ADDR_W-1:0] base;
@@ -916,11 +944,21 @@ module bdn_fetch_tb;
             sent: 0,
             due: cycle + 20 + ($urandom % 60),
             error: error,
-            late: drop
+            late: drop,
+            near_timeout: 1'b0
         };
+        ar_count++;
         if (drop) begin
           response.due = cycle + TIMEOUT + 40 + ($urandom % 40);
           late_count++;
+        end else if (edge_mode && chance(10)) begin
+          int offset;
+          offset = int'($urandom % 25) - 12;
+          response.due = cycle + TIMEOUT + offset;
+          response.near_timeout = 1'b1;
+          mark_edge(m_axi_araddr);
+          if (offset < 0) edge_early++;
+          else edge_late++;
         end
         // A lost response never comes back, so its tracker leaves quarantine
         // by the second timeout
@@ -1076,12 +1114,35 @@ module bdn_fetch_tb;
     job_fch_fault_ready <= chance(50);
   end
 
-  // Abort
+  // Read ends, and idle held from the end of each drain
+  bit settled = 1'b0;
+  int idle_drops = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.tracker_event_fire && u_dut.tracker_event.last) end_count++;
+    if (job_start) settled = 1'b0;
+    if (settled && !fch_job_idle) begin
+      if (idle_drops == 0) begin
+        fail($sformatf(
+             "idle dropped after the drain: tracker %b prefetch %b lookup %b dispatch %b miss %b",
+             u_dut.tracker_idle, u_dut.prefetch_idle, u_dut.lookup_idle,
+             u_dut.dispatch_idle, u_dut.miss_idle));
+      end
+      idle_drops++;
+    end
+  end
+
+  // Abort, with the reads then outstanding counted by kind
+  int abort_reads[4];
+
   initial begin
     wait (rst_n);
     if (abort_at > 0) begin
       while (cycle < abort_at) @(posedge clk);
       job_abort <= 1'b1;
+      for (int t = 0; t < TRACKERS; t++) begin
+        if (u_dut.u_tracker.busy_q[t]) abort_reads[int'(u_dut.u_tracker.info_q[t].kind)]++;
+      end
     end
   end
 
@@ -1103,10 +1164,17 @@ module bdn_fetch_tb;
       job_drain <= 1'b1;
       repeat (2) @(posedge clk);
       while (!fch_job_idle && cycle < limit) @(posedge clk);
+      settled = fch_job_idle;
       repeat (20) @(posedge clk);
       if (!fch_job_idle) fail($sformatf("job %0d not idle after drain", job));
       if (job_abort) break;
     end
+    // Late responses still come in after the last drain
+    while (responses.size() != 0 && cycle < limit) @(posedge clk);
+    repeat (40) @(posedge clk);
+    if (!fch_job_idle) fail("not idle after the last late response");
+    if (u_dut.u_tracker.busy_q != '0) fail("a tracker still busy at the end");
+    if (end_count != ar_count) fail($sformatf("%0d reads issued, %0d ended", ar_count, end_count));
     if (route_count != sent) fail($sformatf("%0d of %0d requests routed", route_count, sent));
     if (!job_abort && route_count != jobs * request_count)
       fail($sformatf("%0d of %0d requests routed", route_count, jobs * request_count));
@@ -1146,6 +1214,10 @@ module bdn_fetch_tb;
     foreach (faults[i]) begin
       fault_cause_e cause;
       cause = expected_cause(faults[i].pos.plane, faults[i].pos.row, faults[i].pos.col);
+      if (faults[i].cause == CAUSE_READ_TIMEOUT
+          && edge_tile[faults[i].pos.plane][faults[i].pos.row][faults[i].pos.col]) begin
+        cause = CAUSE_READ_TIMEOUT;
+      end
       if (faults[i].cause != cause || faults[i].tag != REF_TAG) begin
         fail($sformatf(
              "fault %s for tile %0d/%0d/%0d",
@@ -1156,7 +1228,7 @@ module bdn_fetch_tb;
              ));
       end
     end
-    if (faults.size() == 0) fail("no read faults logged");
+    if (faults.size() == 0 && !job_abort) fail("no read faults logged");
     if (real_ring) $display("ring: %0d cycles checked against the model", ring_checks);
     if (skip_mode) begin
       $display("skip: windows skipped %0d/%0d times, first rows %0d/%0d, tail rows %0d/%0d",
@@ -1181,6 +1253,9 @@ module bdn_fetch_tb;
         end
       end
       $display("abort: %0d dispatches concealed with slverr", concealed);
+      $display("abort: outstanding fills %0d, misses %0d, header rows %0d, miss headers %0d",
+               abort_reads[READ_FILL], abort_reads[READ_MISS_DATA],
+               abort_reads[READ_HEADER_ROW], abort_reads[READ_MISS_HEADER]);
     end else if (marked == 0 && $test$plusargs("expect_mark")) begin
       fail("marked tile never concealed");
     end
@@ -1205,6 +1280,8 @@ module bdn_fetch_tb;
       if (!job_abort && (ring == 0 || miss == 0 || shared == 0))
         fail("a dispatch kind never occurred");
     end
+    $display("reads: %0d issued, %0d ended, %0d near their timeout (%0d early, %0d late)",
+             ar_count, end_count, edge_early + edge_late, edge_early, edge_late);
     if (errors == 0) $display("PASS");
     else $display("FAIL: %0d errors", errors);
     $finish;

@@ -75,4 +75,23 @@ run ring_jobs_s14 +seed=14 +rate=20 +jobs=2 +skip +real_ring
 run ring_abort_s15 +seed=15 +rate=30 +abort_at=1500 +real_ring
 run ring_lost_s16 +seed=16 +rate=20 +lost +real_ring
 
+# Abort sweep. Reads near their timeout, the abort at a different point of
+# the frame on each seed, the ring RTL on odd seeds
+swept=0
+full=0
+for seed in $(seq 100 147); do
+  args="+seed=$seed +rate=$((10 + seed * 13 % 60)) +abort_at=$((400 + seed * 379 % 2600)) +edge"
+  ((seed % 2)) && args="$args +real_ring"
+  run "abort_edge_s$seed" $args >"$build/sweep.out"
+  grep -v '^pass' "$build/sweep.out" || true
+  swept=$((swept + 1))
+  grep -qE '^abort: outstanding fills [1-9][0-9]*, misses [1-9][0-9]*, header rows [1-9]' \
+    "$build/abort_edge_s$seed.log" && full=$((full + 1))
+done
+echo "abort sweep: $swept seeds, $full with fills, misses and header rows outstanding at the abort"
+if [[ $full -eq 0 ]]; then
+  echo "FAIL  abort sweep never aborted with all three read kinds outstanding"
+  failed=1
+fi
+
 exit $failed
