@@ -23,6 +23,7 @@ module bdn_fetch_tb;
     bit error;
     bit late;
     bit near_timeout;
+    bit replay;
   } response_t;
 
   typedef struct {
@@ -868,6 +869,21 @@ module bdn_fetch_tb;
 
   initial edge_mode = $test$plusargs("edge");
 
+  // With +replay=N the model sends N duplicates of finished responses. Each
+  // goes to a tracker that has been given a new read of the same ID and
+  // generation and is still waiting for its AR handshake, which is held off
+  // until the duplicate has been sent. +replay_id=H sends them only to ID H.
+  int replay_budget;
+  int replay_id;
+  int replays_sent = 0;
+  bit replay_active = 1'b0;
+  response_t finished[int];
+
+  initial begin
+    if (!$value$plusargs("replay=%d", replay_budget)) replay_budget = 0;
+    if (!$value$plusargs("replay_id=%h", replay_id)) replay_id = -1;
+  end
+
   function automatic void mark_edge(logic [DRAM_ADDR_W-1:0] addr);
     logic [DRAM_ADDR_W-1:0] offset;
     for (int p = 0; p < 2; p++) begin
@@ -945,7 +961,8 @@ module bdn_fetch_tb;
             due: cycle + 20 + ($urandom % 60),
             error: error,
             late: drop,
-            near_timeout: 1'b0
+            near_timeout: 1'b0,
+            replay: 1'b0
         };
         ar_count++;
         if (drop) begin
@@ -964,13 +981,33 @@ module bdn_fetch_tb;
         // by the second timeout
         if (!(drop && $test$plusargs("lost"))) responses.push_back(response);
       end
-      m_axi_arready <= chance(80);
+      // Duplicate of the pending ID's last response, sent ahead of its AR
+      if (m_axi_arvalid && !m_axi_arready && !replay_active && replays_sent < replay_budget
+          && finished.exists(int'(m_axi_arid)) && (replay_id < 0 || replay_id == int'(m_axi_arid)))
+      begin
+        response_t response;
+        response = finished[int'(m_axi_arid)];
+        response.sent = 0;
+        response.due = cycle;
+        response.error = 1'b0;
+        response.replay = 1'b1;
+        responses.push_back(response);
+        replay_active = 1'b1;
+        replays_sent++;
+        if ($test$plusargs("trace"))
+          $display("%0d replay id %h addr %h len %0d", cycle, response.id, response.addr,
+                   response.len);
+      end
+      m_axi_arready <= chance(80) && !replay_active;
 
       if (m_axi_rvalid && m_axi_rready) begin
         presenting = 1'b0;
         responses[present_index].sent++;
-        if (responses[present_index].sent == responses[present_index].len)
+        if (responses[present_index].sent == responses[present_index].len) begin
+          if (responses[present_index].replay) replay_active = 1'b0;
+          else finished[int'(responses[present_index].id)] = responses[present_index];
           responses.delete(present_index);
+        end
       end
       if (!presenting) begin
         int eligible[$];
@@ -1229,6 +1266,12 @@ module bdn_fetch_tb;
       end
     end
     if (faults.size() == 0 && !job_abort) fail("no read faults logged");
+    if (replay_budget > 0) begin
+      $display("replay: %0d duplicates sent, %0d stale responses counted", replays_sent,
+               stale_count);
+      if (replays_sent == 0) fail("no duplicate sent");
+      if (stale_count < replays_sent) fail("a duplicate was not counted as stale");
+    end
     if (real_ring) $display("ring: %0d cycles checked against the model", ring_checks);
     if (skip_mode) begin
       $display("skip: windows skipped %0d/%0d times, first rows %0d/%0d, tail rows %0d/%0d",

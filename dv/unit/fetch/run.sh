@@ -74,6 +74,10 @@ run ring_skip_s13 +seed=13 +rate=5 +luma_sectors=1024 +skip +real_ring
 run ring_jobs_s14 +seed=14 +rate=20 +jobs=2 +skip +real_ring
 run ring_abort_s15 +seed=15 +rate=30 +abort_at=1500 +real_ring
 run ring_lost_s16 +seed=16 +rate=20 +lost +real_ring
+# Duplicated responses of the current generation to reused trackers that
+# have not issued their read yet
+run replay_s17 +seed=17 +rate=30 +replay=40
+run ring_replay_s18 +seed=18 +rate=10 +replay=40 +real_ring +luma_sectors=1024
 
 # Abort sweep. Reads near their timeout, the abort at a different point of
 # the frame on each seed, the ring RTL on odd seeds
