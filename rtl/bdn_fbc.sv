@@ -192,6 +192,9 @@ module bdn_fbc
   fault_record_t fch_job_fault;
   logic job_fch_fault_ready;
   logic fch_job_stale;
+  /* verilator lint_off UNUSEDSIGNAL */  // no bandwidth counters yet
+  fetch_event_t fch_job_event;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [DECOMPRESSORS-1:0] dcp_job_fault_valid;
   fault_record_t [DECOMPRESSORS-1:0] dcp_job_fault;
   logic [DECOMPRESSORS-1:0] job_dcp_fault_ready;
@@ -501,6 +504,7 @@ module bdn_fbc
       .fch_job_fault          (fch_job_fault),
       .job_fch_fault_ready    (job_fch_fault_ready),
       .fch_job_stale          (fch_job_stale),
+      .fch_job_event          (fch_job_event),
       .fch_job_idle           (fch_job_idle)
   );
 

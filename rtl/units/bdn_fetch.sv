@@ -91,6 +91,7 @@ module bdn_fetch
     output fault_record_t fch_job_fault,
     input  logic          job_fch_fault_ready,
     output logic          fch_job_stale,
+    output fetch_event_t  fch_job_event,
     output logic          fch_job_idle
 );
 
@@ -105,6 +106,8 @@ module bdn_fetch
   logic tracker_miss_ready;
   logic tracker_event_fire;
   read_event_t tracker_event;
+  fetch_event_t tracker_read_event;
+  fetch_event_t job_event;
 
   // Header lookups
   logic prefetch_lookup_valid;
@@ -125,6 +128,8 @@ module bdn_fetch
   logic [QUEUE_W:0] queue_count;
   logic lookup_queue_valid;
   queue_entry_t lookup_queue_entry;
+  logic lookup_retire;
+  logic [ROW_W-1:0] lookup_retire_upto;
   logic miss_request_valid;
   logic [QUEUE_W-1:0] miss_request_slot;
   tile_pos_t miss_request_pos;
@@ -191,6 +196,7 @@ module bdn_fetch
       .m_axi_rlast             (m_axi_rlast),
       .m_axi_rvalid            (m_axi_rvalid),
       .m_axi_rready            (m_axi_rready),
+      .tracker_read_event      (tracker_read_event),
       .tracker_event_fire      (tracker_event_fire),
       .tracker_event           (tracker_event),
       .fch_hdr_beat_valid      (fch_hdr_beat_valid),
@@ -258,6 +264,8 @@ module bdn_fetch
       .queue_count            (queue_count),
       .lookup_queue_valid     (lookup_queue_valid),
       .lookup_queue_entry     (lookup_queue_entry),
+      .lookup_retire          (lookup_retire),
+      .lookup_retire_upto     (lookup_retire_upto),
       .lookup_idle            (lookup_idle)
   );
 
@@ -268,6 +276,8 @@ module bdn_fetch
       .job_abort           (job_abort),
       .lookup_queue_valid  (lookup_queue_valid),
       .lookup_queue_entry  (lookup_queue_entry),
+      .lookup_retire       (lookup_retire),
+      .lookup_retire_upto  (lookup_retire_upto),
       .queue_count         (queue_count),
       .fill_done_valid     (fill_done_valid_q),
       .fill_done           (fill_done_q),
@@ -438,6 +448,22 @@ module bdn_fetch
         };
       end
     end
+  end
+
+  // Bandwidth events: the lookup's class of each request and the reads
+  always_comb begin
+    job_event = tracker_read_event;
+    job_event.tile_hit = lookup_queue_valid && lookup_queue_entry.source == SOURCE_RING
+        && !lookup_queue_entry.wait_fill;
+    job_event.tile_merged = lookup_queue_valid && lookup_queue_entry.source == SOURCE_RING
+        && lookup_queue_entry.wait_fill;
+    job_event.tile_missed = lookup_queue_valid && lookup_queue_entry.source == SOURCE_MISS;
+    job_event.tile_faulted = lookup_queue_valid && lookup_queue_entry.source == SOURCE_CONCEAL;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fch_job_event <= '0;
+    else fch_job_event <= job_event;
   end
 
   assign fch_job_idle = tracker_idle && prefetch_idle && lookup_idle && dispatch_idle && miss_idle

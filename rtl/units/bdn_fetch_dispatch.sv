@@ -1,8 +1,11 @@
 // Dispatch queue. Requests leave in order. Merged requests wait for their fill
-// and misses for their miss buffer entry, and a retire marker at the head
-// frees its rows once every earlier load is done and no fill still targets
-// them. The head is offered to a decompressor straight from the head register,
-// and an offer that is not taken at once is held unchanged until it is.
+// and misses for their miss buffer entry. The head is offered to a
+// decompressor straight from the head register, and an offer that is not
+// taken at once is held unchanged until it is. Retire markers leave the queue
+// as they enter it and wait beside it, per plane, until the requests queued
+// ahead of them have been dispatched, the loads of those requests are done
+// and no fill still targets the rows. Only then are the rows freed, so
+// dispatch never waits for a retirement.
 
 module bdn_fetch_dispatch
   import bdn_pkg::*;
@@ -16,6 +19,8 @@ module bdn_fetch_dispatch
     // Queue entries from the lookup
     input  logic                     lookup_queue_valid,
     input  queue_entry_t             lookup_queue_entry,
+    input  logic                     lookup_retire,
+    input  logic         [ROW_W-1:0] lookup_retire_upto,
     output logic         [QUEUE_W:0] queue_count,
 
     // Fill ends, one cycle after their index write
@@ -73,6 +78,19 @@ module bdn_fetch_dispatch
     LOAD_MISS = 2'd2
   } load_kind_e;
 
+  typedef enum logic [1:0] {
+    RETIRE_AHEAD = 2'd0,
+    RETIRE_LOADS = 2'd1,
+    RETIRE_FREE  = 2'd2
+  } retire_stage_e;
+
+  // A retire marker counts the requests still queued ahead of it
+  typedef struct packed {
+    logic             valid;
+    logic [ROW_W-1:0] upto;
+    logic [QUEUE_W:0] ahead;
+  } marker_t;
+
   // Queue storage
   queue_entry_t [QUEUE_DEPTH-1:0] entry_q;
   logic [QUEUE_DEPTH-1:0] assigned_q;
@@ -97,7 +115,6 @@ module bdn_fetch_dispatch
   logic load_assigned;
   logic load_miss_none;
   logic [MISS_W-1:0] load_miss_entry;
-  logic retire_ok;
   logic free_fire;
   logic [DECOMPRESSORS-1:0] shared_match;
   logic shared;
@@ -153,6 +170,20 @@ module bdn_fetch_dispatch
   logic ring_room;
   logic [2:0] ring_count;
 
+  // Retirement
+  marker_t [1:0] waiting_q;
+  marker_t [1:0] active_q;
+  retire_stage_e [1:0] stage_q;
+  logic [1:0][DECOMPRESSORS-1:0][OWED_W-1:0] loads_q;
+  logic [DECOMPRESSORS-1:0] load_pop;
+  logic marker_push;
+  logic [QUEUE_W:0] marker_ahead;
+  logic [1:0] free_wanted;
+  logic check_plane;
+  logic free_lock_q;
+  logic lock_plane_q;
+  logic turn_q;
+
   assign queue_count = count_q;
 
   // Head register. The oldest entry is copied out of the array so that the
@@ -206,7 +237,6 @@ module bdn_fetch_dispatch
       head_miss_none  <= load_miss_none;
       head_miss_entry <= load_miss_entry;
     end else begin
-      if (head.retire && (free_fire || job_abort)) head.retire <= 1'b0;
       if (fill_done_valid && head.wait_fill && head.pos == fill_done.pos) begin
         head.wait_fill <= 1'b0;
         if (fill_done.failed) begin
@@ -226,15 +256,104 @@ module bdn_fetch_dispatch
   assign miss_request_pos = lookup_queue_entry.pos;
   assign miss_query_entry = head_miss_entry;
 
-  // Retire marker at the head
-  assign retire_plane = head.pos.plane;
-  assign retire_upto = head.retire_upto;
-  assign retire_ok = (owed_count == '0) && (ring_count == '0)
-      && !tracker_retire_busy && !prefetch_retire_busy;
-  assign fch_rng_free_valid = head_valid && head.retire && !job_abort && retire_ok;
-  assign fch_rng_free_plane = head.pos.plane;
-  assign fch_rng_free_upto = head.retire_upto;
+  // Retire markers. Each plane has one marker in progress and one waiting,
+  // and a newer marker of the plane replaces the waiting one, because the
+  // window only moves down and the newer one covers the older rows too.
+  assign marker_push = lookup_retire;
+  assign marker_ahead = count_q - (QUEUE_W + 1)'(commit);
+
+  for (genvar d = 0; d < DECOMPRESSORS; d++) begin : g_load_pop
+    assign load_pop[d] = dcp_fch_load_done[d] && owed_valid[d];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting_q <= '0;
+      active_q  <= '0;
+      stage_q   <= '{default: RETIRE_AHEAD};
+      loads_q   <= '0;
+    end else if (job_start) begin
+      waiting_q <= '0;
+      active_q  <= '0;
+    end else begin
+      for (int p = 0; p < 2; p++) begin
+        marker_t waiting;
+        marker_t active;
+        logic move;
+        waiting = waiting_q[p];
+        active  = active_q[p];
+        if (commit && waiting.ahead != '0) waiting.ahead = waiting.ahead - 1'b1;
+        if (commit && active.ahead != '0) active.ahead = active.ahead - 1'b1;
+        move = waiting.valid && !active.valid;
+
+        // In progress: requests ahead, then their loads, then the free
+        if (move) begin
+          active = waiting;
+          stage_q[p] <= RETIRE_AHEAD;
+        end else if (active.valid) begin
+          unique case (stage_q[p])
+            RETIRE_AHEAD: begin
+              // Loads dispatched after the marker may be counted too, which
+              // only delays the free
+              if (active_q[p].ahead == '0) begin
+                for (int d = 0; d < DECOMPRESSORS; d++) begin
+                  loads_q[p][d] <= owed_count[d] - OWED_W'(load_pop[d]);
+                end
+                stage_q[p] <= RETIRE_LOADS;
+              end
+            end
+            RETIRE_LOADS: begin
+              for (int d = 0; d < DECOMPRESSORS; d++) begin
+                if (load_pop[d] && loads_q[p][d] != '0) loads_q[p][d] <= loads_q[p][d] - 1'b1;
+              end
+              if (loads_q[p] == '0) stage_q[p] <= RETIRE_FREE;
+            end
+            default: begin
+              if (free_fire && check_plane == 1'(p)) active.valid = 1'b0;
+            end
+          endcase
+        end
+
+        if (move) waiting.valid = 1'b0;
+        if (marker_push && lookup_queue_entry.pos.plane == 1'(p)) begin
+          waiting = '{valid: 1'b1, upto: lookup_retire_upto, ahead: marker_ahead};
+        end
+        waiting_q[p] <= waiting;
+        active_q[p]  <= active;
+      end
+    end
+  end
+
+  // One plane at a time is checked for fills and freed, and a free that has
+  // started keeps its plane until the ring has taken the whole range
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      free_wanted[p] = active_q[p].valid && stage_q[p] == RETIRE_FREE;
+    end
+    if (free_lock_q) check_plane = lock_plane_q;
+    else if (free_wanted == 2'b11) check_plane = turn_q;
+    else check_plane = !free_wanted[0];
+  end
+
+  assign retire_plane = check_plane;
+  assign retire_upto = active_q[check_plane].upto;
+  assign fch_rng_free_valid = free_wanted[check_plane]
+      && (free_lock_q || (!tracker_retire_busy && !prefetch_retire_busy));
+  assign fch_rng_free_plane = check_plane;
+  assign fch_rng_free_upto = active_q[check_plane].upto;
   assign free_fire = fch_rng_free_valid && rng_fch_free_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_lock_q  <= 1'b0;
+      lock_plane_q <= 1'b0;
+      turn_q       <= 1'b0;
+    end else begin
+      free_lock_q  <= fch_rng_free_valid && !rng_fch_free_ready;
+      lock_plane_q <= check_plane;
+      if (!fch_rng_free_valid) turn_q <= !turn_q;
+    end
+  end
 
   // Same tile as a decompressor's previous dispatch
   always_comb begin
@@ -313,7 +432,7 @@ module bdn_fetch_dispatch
     end
   end
 
-  assign live_valid = head_valid && !head.retire && head_ready && commit_any;
+  assign live_valid = head_valid && head_ready && commit_any;
   assign commit = out_fire;
 
   // Queue
@@ -521,6 +640,7 @@ module bdn_fetch_dispatch
   assign miss_release_valid[0] = out_fire && out_release;
   assign miss_release_entry[0] = out_entry;
 
-  assign dispatch_idle = (count_q == '0) && !held_q && (owed_count == '0) && (ring_count == '0);
+  assign dispatch_idle = (count_q == '0) && !held_q && (owed_count == '0) && (ring_count == '0)
+      && !waiting_q[0].valid && !waiting_q[1].valid && !active_q[0].valid && !active_q[1].valid;
 
 endmodule

@@ -24,6 +24,8 @@ module bdn_fetch_lookup
     input  logic         [QUEUE_W:0] queue_count,
     output logic                     lookup_queue_valid,
     output queue_entry_t             lookup_queue_entry,
+    output logic                     lookup_retire,
+    output logic         [ROW_W-1:0] lookup_retire_upto,
 
     output logic lookup_idle
 );
@@ -63,6 +65,9 @@ module bdn_fetch_lookup
   // reports row -1 as the last retired row, which frees nothing.
   assign entry = rng_fch_index_rd_result.entry;
   assign lookup_queue_valid = pipe_valid_q[1];
+  assign lookup_retire = pipe_valid_q[1] && rng_fch_index_rd_result.advance
+      && (rng_fch_index_rd_result.retire_upto != '1);
+  assign lookup_retire_upto = rng_fch_index_rd_result.retire_upto;
 
   always_comb begin
     lookup_queue_entry = '{
@@ -71,9 +76,7 @@ module bdn_fetch_lookup
         sector: entry.sector,
         source: SOURCE_MISS,
         cause: CAUSE_NONE,
-        wait_fill: 1'b0,
-        retire: rng_fch_index_rd_result.advance && (rng_fch_index_rd_result.retire_upto != '1),
-        retire_upto: rng_fch_index_rd_result.retire_upto
+        wait_fill: 1'b0
     };
     if (entry.state == ENTRY_PRESENT && rng_fch_index_rd_result.in_window) begin
       lookup_queue_entry.source = SOURCE_RING;

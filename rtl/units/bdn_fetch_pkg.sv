@@ -55,8 +55,6 @@ package bdn_fetch_pkg;
     load_source_e        source;
     fault_cause_e        cause;
     logic                wait_fill;
-    logic                retire;
-    logic [ROW_W-1:0]    retire_upto;
   } queue_entry_t;
 
   // Miss buffer entry as seen by the dispatch queue head

@@ -38,6 +38,7 @@ module bdn_fetch_tracker
     output logic                   m_axi_rready,
 
     // Read events
+    output fetch_event_t tracker_read_event,
     output logic         tracker_event_fire,
     output read_event_t  tracker_event,
     output logic         fch_hdr_beat_valid,
@@ -85,6 +86,8 @@ module bdn_fetch_tracker
   logic [TRACKER_W-1:0] ar_tracker;
   logic [DRAM_ADDR_W-1:0] request_addr;
   logic [7:0] request_len;
+  read_kind_e ar_kind_q;
+  logic [SECTORS_W-1:0] ar_sectors_q;
 
   // Response side
   logic running_q;
@@ -185,11 +188,25 @@ module bdn_fetch_tracker
       m_axi_arid   <= '0;
       m_axi_araddr <= '0;
       m_axi_arlen  <= '0;
+      ar_kind_q    <= READ_HEADER_ROW;
+      ar_sectors_q <= '0;
     end else if (request_fire) begin
       m_axi_arid   <= {free_tracker, generation_q[free_tracker]};
       m_axi_araddr <= request_addr;
       m_axi_arlen  <= request_len;
+      ar_kind_q    <= request.kind;
+      ar_sectors_q <= request.header.sectors;
     end
+  end
+
+  // Bandwidth events at the address handshake
+  always_comb begin
+    tracker_read_event = '0;
+    tracker_read_event.record_read = ar_fire
+        && (ar_kind_q == READ_FILL || ar_kind_q == READ_MISS_DATA);
+    tracker_read_event.record_sectors = ar_sectors_q;
+    tracker_read_event.header_read = ar_fire
+        && (ar_kind_q == READ_HEADER_ROW || ar_kind_q == READ_MISS_HEADER);
   end
 
   // Response skid, closed while reset is asserted

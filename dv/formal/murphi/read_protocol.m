@@ -45,6 +45,8 @@ type
     tile: tile_t;
     ready: boolean;
     faulted: boolean;
+    before: boolean;
+    loading: boolean;
     data: data_t;
   end;
 
@@ -107,7 +109,9 @@ begin
       queue[i].tile := t;
       queue[i].ready := (k = HIT) | (k = CONCEAL);
       queue[i].faulted := (k = CONCEAL);
-      if k = HIT then queue[i].data := ring[t]; else undefine queue[i].data; endif;
+      queue[i].before := false;
+      queue[i].loading := false;
+      undefine queue[i].data;
       placed := true;
     endif;
   endfor;
@@ -137,7 +141,6 @@ begin
       if queue[i].valid & queue[i].kind = MERGE & queue[i].tile = t then
         queue[i].ready := true;
         queue[i].faulted := (index[t] = FAULTED);
-        if index[t] = PRESENT then queue[i].data := ring[t]; endif;
       endif;
     endfor;
   else
@@ -194,9 +197,15 @@ endruleset;
 -- Codec demand read, looked up in the index
 ruleset t: tile_t do
   rule "demand"
-    demands < 3 & queue_count() < QUEUE & !retire_pending
+    demands < 3 & queue_count() < QUEUE
   ==>
   begin
+    -- the retire marker waits for the requests queued ahead of it
+    if t = 1 & window_first = 0 then
+      for i: qindex_t do
+        if queue[i].valid then queue[i].before := true; endif;
+      endfor;
+    endif;
     demands := demands + 1;
     if t < window_first then
       if tracker.use = IDLE & !tracker.quarantined & network_free() then
@@ -281,21 +290,39 @@ begin
   tracker.quarantined := false;
 end;
 
--- Dispatch in order: the head is served when its data is ready
+-- Dispatch in order: the head is served when its data is ready. A hit or
+-- merge then loads from the ring and stays at the head until the load is
+-- done, which stands for its load still owed to the decompressor.
 rule "dispatch"
-  queue[0].valid & queue[0].ready
+  queue[0].valid & queue[0].ready & !queue[0].loading
 ==>
 begin
-  if !queue[0].faulted then
+  if queue[0].faulted then
+    pop_head();
+  elsif queue[0].kind = MISSED then
     assert queue[0].data.valid & queue[0].data.job = job & queue[0].data.tile = queue[0].tile
       "wrong data returned as good";
+    pop_head();
+  else
+    queue[0].loading := true;
   endif;
+end;
+
+rule "ring load done"
+  queue[0].valid & queue[0].loading
+==>
+begin
+  assert ring[queue[0].tile].valid & ring[queue[0].tile].job = job &
+    ring[queue[0].tile].tile = queue[0].tile "wrong data returned as good";
   pop_head();
 end;
 
--- Physical retirement of row 0 once no earlier load and no fill is pending
+-- Physical retirement of row 0 once the requests queued ahead of the marker
+-- have been served and their loads are done, and no fill is pending. Later
+-- requests go on meanwhile.
 rule "retire"
-  retire_pending & queue_count() = 0 & !(tracker.use = FILL & tracker.tile = 0)
+  retire_pending & !(tracker.use = FILL & tracker.tile = 0) &
+  forall i: qindex_t do !(queue[i].valid & queue[i].before) endforall
 ==>
 begin
   index[0] := EMPTY;

@@ -8,7 +8,7 @@ module bdn_fetch_tb;
   import bdn_fetch_pkg::*;
 
   localparam int WIDTH = 8;
-  localparam int HEIGHT = 16;
+  localparam int MAX_HEIGHT = 320;
   localparam int TIMEOUT = 1500;
   localparam logic [TAG_W-1:0] REF_TAG = 8'h5a;
 
@@ -130,6 +130,7 @@ module bdn_fetch_tb;
   fault_record_t fch_job_fault;
   logic job_fch_fault_ready;
   logic fch_job_stale;
+  fetch_event_t fch_job_event;
   logic fch_job_idle;
 
   bdn_fetch u_dut (
@@ -204,6 +205,7 @@ module bdn_fetch_tb;
       .fch_job_fault          (fch_job_fault),
       .job_fch_fault_ready    (job_fch_fault_ready),
       .fch_job_stale          (fch_job_stale),
+      .fch_job_event          (fch_job_event),
       .fch_job_idle           (fch_job_idle)
   );
 
@@ -219,7 +221,7 @@ module bdn_fetch_tb;
   // Frame content
 
   function automatic int plane_rows(int plane);
-    return plane ? HEIGHT / 2 : HEIGHT;
+    return plane ? height / 2 : height;
   endfunction
 
   function automatic tile_header_t make_header(int plane, int row, int col);
@@ -245,10 +247,15 @@ module bdn_fetch_tb;
   endfunction
 
   // With +skip the codec stops reading for a run of intra rows and resumes
-  // below both windows, so the ring has to skip its windows forward
+  // below both windows, so the ring has to skip its windows forward. With
+  // +tall the frame has 320 rows and only luma skips, over 296 rows, while
+  // chroma is read on, so chroma hits queue behind the luma retirement.
   bit skip_mode;
+  bit tall_mode = $test$plusargs("tall");
+  int height = tall_mode ? MAX_HEIGHT : 16;
 
   function automatic bit intra_row(int plane, int row);
+    if (tall_mode) return plane == 0 && row >= 4 && row <= 299;
     if (!skip_mode) return 1'b0;
     return plane ? (row >= 2 && row <= 5) : (row >= 3 && row <= 9);
   endfunction
@@ -269,7 +276,7 @@ module bdn_fetch_tb;
   // The skip runs leave this one out, because its timeout would hold the luma
   // prefetch for longer than the rest of the frame takes
   function automatic bit header_drop(int plane, int row);
-    return !skip_mode && plane == 0 && row == 9;
+    return !skip_mode && !tall_mode && plane == 0 && row == 9;
   endfunction
 
   function automatic bit marked_tile(tile_pos_t pos);
@@ -294,7 +301,7 @@ module bdn_fetch_tb;
     job_desc = '0;
     job_desc.depth10 = 1'b1;
     job_desc.width_tiles = WINDOW_W'(WIDTH);
-    job_desc.height_rows = (ROW_W + 1)'(HEIGHT);
+    job_desc.height_rows = (ROW_W + 1)'(height);
     job_desc.reference_tag = REF_TAG;
     job_desc.target_tag = 8'h33;
     job_desc.reference_header_base[0] = BASE_W'(28'h0010);
@@ -346,22 +353,36 @@ module bdn_fetch_tb;
   tile_pos_t routed[$];
   int sent = 0;
 
+  function automatic void request_row(int plane, int row);
+    if (intra_row(plane, row)) return;
+    for (int col = 0; col < WIDTH; col++) begin
+      requests.push_back('{plane: plane[0], row: ROW_W'(row), col: COL_W'(col)});
+      if ((row + col) % 7 == 3)
+        requests.push_back('{plane: plane[0], row: ROW_W'(row), col: COL_W'(col)});
+    end
+  endfunction
+
+  // The tall frame is read as a codec reads it, two luma rows to a chroma row
   initial begin
     skip_mode = $test$plusargs("skip");
-    for (int plane = 0; plane < 2; plane++) begin
-      for (int row = 0; row < plane_rows(plane); row++) begin
-        if (intra_row(plane, row)) continue;
-        for (int col = 0; col < WIDTH; col++) begin
-          requests.push_back('{plane: plane[0], row: ROW_W'(row), col: COL_W'(col)});
-          if ((row + col) % 7 == 3)
-            requests.push_back('{plane: plane[0], row: ROW_W'(row), col: COL_W'(col)});
+    if (tall_mode) begin
+      for (int row = 0; row < height / 2; row++) begin
+        request_row(0, 2 * row);
+        request_row(0, 2 * row + 1);
+        request_row(1, row);
+      end
+    end else begin
+      for (int plane = 0; plane < 2; plane++) begin
+        for (int row = 0; row < plane_rows(plane); row++) begin
+          if (intra_row(plane, row)) continue;
+          request_row(plane, row);
+          if (plane == 0 && row == 10)
+            requests.push_back('{plane: 1'b0, row: ROW_W'(1), col: COL_W'(6)});
+          if (plane == 0 && row == 12)
+            requests.push_back('{plane: 1'b0, row: ROW_W'(3), col: COL_W'(2)});
+          if (plane == 0 && (row == 6 || row == 7))
+            requests.push_back('{plane: 1'b0, row: ROW_W'(5), col: COL_W'(1)});
         end
-        if (plane == 0 && row == 10)
-          requests.push_back('{plane: 1'b0, row: ROW_W'(1), col: COL_W'(6)});
-        if (plane == 0 && row == 12)
-          requests.push_back('{plane: 1'b0, row: ROW_W'(3), col: COL_W'(2)});
-        if (plane == 0 && (row == 6 || row == 7))
-          requests.push_back('{plane: 1'b0, row: ROW_W'(5), col: COL_W'(1)});
       end
     end
     request_count = requests.size();
@@ -386,10 +407,10 @@ module bdn_fetch_tb;
   end
 
   // Header manager model
-  bit header_row_cached[2][HEIGHT];
-  bit header_row_failed[2][HEIGHT];
-  bit header_beat_cached[2][HEIGHT][8];
-  bit header_beat_failed[2][HEIGHT][8];
+  bit header_row_cached[2][MAX_HEIGHT];
+  bit header_row_failed[2][MAX_HEIGHT];
+  bit header_beat_cached[2][MAX_HEIGHT][8];
+  bit header_beat_failed[2][MAX_HEIGHT][8];
   logic [1:0] lookup_valid_q;
   tile_pos_t lookup_pos_q[2];
 
@@ -421,7 +442,7 @@ module bdn_fetch_tb;
   always @(posedge clk) begin
     if (job_start) begin
       for (int p = 0; p < 2; p++) begin
-        for (int r = 0; r < HEIGHT; r++) begin
+        for (int r = 0; r < height; r++) begin
           header_row_cached[p][r] = 1'b0;
           header_row_failed[p][r] = 1'b0;
           for (int b = 0; b < 8; b++) begin
@@ -487,7 +508,7 @@ module bdn_fetch_tb;
   load_word_t [DECOMPRESSORS-1:0] ring_dcp_word;
   logic ring_ecc_corrected;
 
-  index_entry_t index_table[2][HEIGHT][64];
+  index_entry_t index_table[2][MAX_HEIGHT][64];
   int slot_row[2][64];
   int slot_progress[2][64];
   int first_row[2];
@@ -495,11 +516,13 @@ module bdn_fetch_tb;
   int below_run[2];
   int skips[2];
   int skip_first[2];
-  bit ever_in_window[2][HEIGHT];
-  bit walked_row[2][HEIGHT];
+  bit ever_in_window[2][MAX_HEIGHT];
+  bit walked_row[2][MAX_HEIGHT];
   int head_sector[2];
   int used_sectors[2];
-  int row_sectors[2][HEIGHT];
+  int row_sectors[2][MAX_HEIGHT];
+  int sector_row[8192];
+  int ring_loads_open[2][MAX_HEIGHT];
   logic [WORD_W-1:0] ring_words[int];
   index_read_t index_reads[$];
   ring_load_t ring_loads[$];
@@ -523,7 +546,7 @@ module bdn_fetch_tb;
     for (
         int r = first_row[plane]; r < first_row[plane] + int'(job_desc.window_rows[plane]); r++
     ) begin
-      if (r < HEIGHT) ever_in_window[plane][r] = 1'b1;
+      if (r < height) ever_in_window[plane][r] = 1'b1;
     end
   endfunction
 
@@ -542,20 +565,22 @@ module bdn_fetch_tb;
 
   always @(posedge clk) begin
     if (!rst_n || job_start) begin
+      foreach (sector_row[s]) sector_row[s] = -1;
       for (int p = 0; p < 2; p++) begin
         first_row[p] = 0;
         tail_row[p] = 0;
         below_run[p] = 0;
         skips[p] = 0;
-        skip_first[p] = HEIGHT;
-        for (int r = 0; r < HEIGHT; r++) begin
+        skip_first[p] = height;
+        for (int r = 0; r < height; r++) begin
           ever_in_window[p][r] = 1'b0;
           walked_row[p][r] = 1'b0;
         end
         open_window(p);
         head_sector[p]  = region_base(p);
         used_sectors[p] = 0;
-        for (int r = 0; r < HEIGHT; r++) row_sectors[p][r] = 0;
+        for (int r = 0; r < height; r++) row_sectors[p][r] = 0;
+        for (int r = 0; r < height; r++) ring_loads_open[p][r] = 0;
         for (int s = 0; s < 64; s++) begin
           slot_row[p][s] = -1;
           slot_progress[p][s] = 0;
@@ -666,6 +691,19 @@ module bdn_fetch_tb;
               head_sector[p],
               used_sectors[p]
           );
+        for (int i = 0; i < int'(fch_rng_alloc_sectors); i++) begin
+          int sector;
+          sector = head_sector[p] + i;
+          if (sector >= region_base(p) + region_size(p)) sector -= region_size(p);
+          if (sector_row[sector] >= 0 && ring_loads_open[p][sector_row[sector]] != 0)
+            fail($sformatf(
+                 "sector %0d of row %0d given to row %0d while a load of it is outstanding",
+                 sector,
+                 sector_row[sector],
+                 fch_rng_alloc_row
+                 ));
+          sector_row[sector] = int'(fch_rng_alloc_row);
+        end
         used_sectors[p] += int'(fch_rng_alloc_sectors);
         row_sectors[p][fch_rng_alloc_row] += int'(fch_rng_alloc_sectors);
         head_sector[p] += int'(fch_rng_alloc_sectors);
@@ -860,8 +898,8 @@ module bdn_fetch_tb;
   // With +edge a tenth of the reads answer within 12 cycles either side of
   // their timeout. Such a tile or header row may end in a timeout.
   bit edge_mode;
-  bit edge_tile[2][HEIGHT][WIDTH];
-  bit edge_row[2][HEIGHT];
+  bit edge_tile[2][MAX_HEIGHT][WIDTH];
+  bit edge_row[2][MAX_HEIGHT];
   int edge_early = 0;
   int edge_late = 0;
   int ar_count = 0;
@@ -1079,6 +1117,8 @@ module bdn_fetch_tb;
                 dispatch.shared
             );
           routed_to.push_back(d);
+          if (!dispatch.shared && dispatch.source == SOURCE_RING)
+            ring_loads_open[dispatch.pos.plane][dispatch.pos.row]++;
           if (!dispatch.shared && dispatch.source != SOURCE_CONCEAL) begin
             load_t load;
             load.dispatch = dispatch;
@@ -1120,6 +1160,8 @@ module bdn_fetch_tb;
               if (loads[d][0].words < 2 * int'(load.dispatch.header.sectors))
                 fail("record cut short");
               void'(loads[d].pop_front());
+              if (load.dispatch.source == SOURCE_RING)
+                ring_loads_open[load.dispatch.pos.plane][load.dispatch.pos.row]--;
               dcp_fch_load_done[d] <= 1'b1;
               if (load.dispatch.source == SOURCE_RING && marked_tile(load.dispatch.pos)) begin
                 dcp_fch_mark_valid[d] <= 1'b1;
@@ -1149,6 +1191,125 @@ module bdn_fetch_tb;
       if (fch_job_stale) stale_count++;
     end
     job_fch_fault_ready <= chance(50);
+  end
+
+  // Rows being freed have no ring load outstanding, and dispatch goes on
+  // while a long range is freed. A hit's wait runs from its queue entry to
+  // its dispatch.
+  int free_dispatches = 0;
+  int longest_free = 0;
+  int hit_wait = 0;
+  longint entry_cycle[$];
+  bit entry_hit[$];
+
+  always @(posedge clk) begin
+    if (rst_n && fch_rng_free_valid) begin
+      int p;
+      p = fch_rng_free_plane;
+      for (int r = int'(rng_fch_tail_row[p]); r <= int'(fch_rng_free_upto); r++) begin
+        if (ring_loads_open[p][r] != 0)
+          fail($sformatf("plane %0d row %0d freed with a ring load outstanding", p, r));
+      end
+      if (int'(fch_rng_free_upto) - int'(rng_fch_tail_row[p]) > longest_free)
+        longest_free = int'(fch_rng_free_upto) - int'(rng_fch_tail_row[p]);
+      if (int'(fch_rng_free_upto) - int'(rng_fch_tail_row[p]) >= 100 && fch_apt_route_valid)
+        free_dispatches++;
+    end
+    if (rst_n && u_dut.lookup_queue_valid) begin
+      entry_cycle.push_back(cycle);
+      entry_hit.push_back(u_dut.lookup_queue_entry.source == SOURCE_RING
+                          && !u_dut.lookup_queue_entry.wait_fill);
+    end
+    if (rst_n && fch_apt_route_valid && entry_cycle.size() != 0) begin
+      if (entry_hit[0] && int'(cycle - entry_cycle[0]) > hit_wait)
+        hit_wait = int'(cycle - entry_cycle[0]);
+      void'(entry_cycle.pop_front());
+      void'(entry_hit.pop_front());
+    end
+  end
+
+  // Bandwidth events. Each index result gives the class the bench expects
+  // for its request, and each AR handshake a record or header read, both
+  // pulsed in the next cycle.
+  typedef enum int {
+    CLASS_HIT,
+    CLASS_MERGED,
+    CLASS_MISSED,
+    CLASS_FAULTED
+  } tile_class_e;
+
+  tile_class_e class_expected[$];
+  int class_counts[4];
+  int record_reads_expected = 0;
+  int record_sectors_expected = 0;
+  int header_reads_expected = 0;
+  int record_reads_seen = 0;
+  int record_sectors_seen = 0;
+  int header_reads_seen = 0;
+  bit record_next = 1'b0;
+  bit header_next = 1'b0;
+  int sectors_next = 0;
+
+  function automatic tile_class_e tile_class(index_result_t result);
+    if (result.entry.state == ENTRY_FAULTED) return CLASS_FAULTED;
+    if (result.in_window && result.entry.state == ENTRY_PRESENT) return CLASS_HIT;
+    if (result.in_window && result.entry.state == ENTRY_INFLIGHT) return CLASS_MERGED;
+    return CLASS_MISSED;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      int flags;
+      flags = int'(fch_job_event.tile_hit) + int'(fch_job_event.tile_merged)
+          + int'(fch_job_event.tile_missed) + int'(fch_job_event.tile_faulted);
+      if (flags > 1) fail("two tile classes in one event");
+      if (flags == 1) begin
+        tile_class_e seen;
+        seen = fch_job_event.tile_hit ? CLASS_HIT : fch_job_event.tile_merged ? CLASS_MERGED
+            : fch_job_event.tile_missed ? CLASS_MISSED : CLASS_FAULTED;
+        class_counts[int'(seen)]++;
+        if (class_expected.size() == 0) fail("tile event with no lookup");
+        else if (class_expected.pop_front() != seen) fail($sformatf("tile event %s", seen.name()));
+      end
+      if (rng_fch_index_rd_valid) class_expected.push_back(tile_class(rng_fch_index_rd_result));
+
+      if (fch_job_event.record_read != record_next || fch_job_event.header_read != header_next
+          || (record_next && int'(fch_job_event.record_sectors) != sectors_next)) begin
+        fail($sformatf(
+             "read event record %b (%0d sectors) header %b, expected record %b (%0d) header %b",
+             fch_job_event.record_read,
+             fch_job_event.record_sectors,
+             fch_job_event.header_read,
+             record_next,
+             sectors_next,
+             header_next
+             ));
+      end
+      record_reads_seen += int'(fch_job_event.record_read);
+      header_reads_seen += int'(fch_job_event.header_read);
+      if (fch_job_event.record_read) record_sectors_seen += int'(fch_job_event.record_sectors);
+
+      // A record read is one of the data surfaces, two beats to a sector
+      record_next = 1'b0;
+      header_next = 1'b0;
+      if (m_axi_arvalid && m_axi_arready) begin
+        bit header;
+        header = 1'b0;
+        for (int p = 0; p < 2; p++) begin
+          if (m_axi_araddr >= {job_desc.reference_header_base[p], 12'h000}
+              && m_axi_araddr < {job_desc.reference_header_base[p], 12'h000} + 40'h1_0000)
+            header = 1'b1;
+        end
+        header_next = header;
+        record_next = !header;
+        sectors_next = (int'(m_axi_arlen) + 1) / 2;
+        if (header) header_reads_expected++;
+        else begin
+          record_reads_expected++;
+          record_sectors_expected += sectors_next;
+        end
+      end
+    end
   end
 
   // Read ends, and idle held from the end of each drain
@@ -1273,6 +1434,13 @@ module bdn_fetch_tb;
       if (stale_count < replays_sent) fail("a duplicate was not counted as stale");
     end
     if (real_ring) $display("ring: %0d cycles checked against the model", ring_checks);
+    $display("retire: longest free %0d rows, %0d dispatches during frees of 100 rows or more, longest hit wait %0d cycles",
+             longest_free + 1, free_dispatches, hit_wait);
+    if (tall_mode) begin
+      if (skips[0] == 0 || tail_row[0] < 298) fail("the luma window never skipped the intra rows");
+      if (real_ring && free_dispatches == 0)
+        fail("no dispatch while the skipped rows were freed");
+    end
     if (skip_mode) begin
       $display("skip: windows skipped %0d/%0d times, first rows %0d/%0d, tail rows %0d/%0d",
                skips[0], skips[1], first_row[0], first_row[1], tail_row[0], tail_row[1]);
@@ -1323,6 +1491,23 @@ module bdn_fetch_tb;
       if (!job_abort && (ring == 0 || miss == 0 || shared == 0))
         fail("a dispatch kind never occurred");
     end
+    $display("events: hit %0d, merged %0d, missed %0d, faulted %0d; record reads %0d (%0d sectors), header reads %0d",
+             class_counts[CLASS_HIT], class_counts[CLASS_MERGED], class_counts[CLASS_MISSED],
+             class_counts[CLASS_FAULTED], record_reads_seen, record_sectors_seen,
+             header_reads_seen);
+    if (class_counts.sum() != sent || class_expected.size() != 0)
+      fail($sformatf("%0d tile events for %0d requests", class_counts.sum(), sent));
+    if (record_reads_seen != record_reads_expected || header_reads_seen != header_reads_expected
+        || record_sectors_seen != record_sectors_expected)
+      fail($sformatf(
+           "read events %0d records (%0d sectors) and %0d headers, expected %0d (%0d) and %0d",
+           record_reads_seen,
+           record_sectors_seen,
+           header_reads_seen,
+           record_reads_expected,
+           record_sectors_expected,
+           header_reads_expected
+           ));
     $display("reads: %0d issued, %0d ended, %0d near their timeout (%0d early, %0d late)",
              ar_count, end_count, edge_early + edge_late, edge_early, edge_late);
     if (errors == 0) $display("PASS");

@@ -78,6 +78,10 @@ run ring_lost_s16 +seed=16 +rate=20 +lost +real_ring
 # have not issued their read yet
 run replay_s17 +seed=17 +rate=30 +replay=40
 run ring_replay_s18 +seed=18 +rate=10 +replay=40 +real_ring +luma_sectors=1024
+# Luma skips 296 rows of a tall frame while chroma hits go on
+run tall_s19 +seed=19 +rate=20 +tall
+run ring_tall_s20 +seed=20 +rate=20 +tall +real_ring +luma_sectors=1024
+run ring_tall_s21 +seed=21 +rate=60 +tall +real_ring
 
 # Abort sweep. Reads near their timeout, the abort at a different point of
 # the frame on each seed, the ring RTL on odd seeds

@@ -624,6 +624,99 @@ module tb_ring;
     stream_check = 1'b0;
   endtask
 
+  // Sectors of the loads not yet delivered must never be handed out again
+  function automatic bit load_overlaps(input int plane, input int sector, input int sectors);
+    load_job_t open[$];
+    open = load_queue;
+    for (int unit = 0; unit < DECOMPRESSORS; unit++) open = {open, expect_queue[unit]};
+    foreach (open[i]) begin
+      if (int'(open[i].request.plane) != plane) continue;
+      for (int a = 0; a < sectors; a++) begin
+        for (int b = 0; b < int'(open[i].request.sectors); b++) begin
+          if ((sector - region_base(plane) + a) % region_size(plane)
+              == (int'(open[i].request.sector) - region_base(plane) + b) % region_size(plane))
+            return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  bit long_free = 1'b0;
+  int quads_during_free = 0;
+
+  always @(posedge clk) begin
+    if (long_free && fch_rng_free_valid && !rng_fch_free_ready)
+      quads_during_free += $countones(rng_dcp_word_valid);
+  end
+
+  // Directed: after a skip of 200 luma rows, the skipped rows retire while
+  // chroma loads of the new window and luma allocations behind the moving
+  // tail go on
+  task automatic test_free_under_load();
+    int reads_below[2];
+    int reads[2];
+    int sector;
+    int chroma_sectors[$];
+    int allocated_during;
+
+    $display("test_free_under_load");
+    start_job(1024, 40, 20, 32, 16);
+    stream_check = 1'b1;
+    reads_below = '{0, 0};
+    reads = '{0, 0};
+    for (int row = 0; row <= 55; row++) codec_row(row, 272, 16, reads_below, reads);
+    stream_end();
+    free_rows(0, 38, free_cycles);
+    free_rows(1, 18, free_cycles);
+    for (int row = 39; row < 79; row++) begin
+      alloc(0, row, 6, sector);
+      push_record(0, sector, 6);
+    end
+    for (int row = 100; row < 272; row++) codec_row(row, 272, 16, reads_below, reads);
+    stream_end();
+    free_rows(1, int'(rng_fch_window_first[1]) - 1, free_cycles);
+    for (int row = int'(rng_fch_window_first[1]); row < int'(rng_fch_window_first[1]) + 12; row++)
+    begin
+      alloc(1, row, 4, sector);
+      push_record(1, sector, 4);
+      chroma_sectors.push_back(sector);
+    end
+    wait_fills();
+
+    quads_during_free = 0;
+    allocated_during = 0;
+    long_free = 1'b1;
+    fork
+      free_rows(0, int'(rng_fch_window_first[0]) - 1, free_cycles);
+      begin
+        for (int round = 0; round < 3; round++) begin
+          foreach (chroma_sectors[i]) push_load((i + round) % 2, 1, chroma_sectors[i], 4);
+        end
+      end
+      begin
+        for (int row = int'(rng_fch_window_first[0]); row < int'(rng_fch_window_first[0]) + 8; row++)
+        begin
+          while (int'(rng_fch_tail_row[0]) + LUMA_SLOTS <= row) @(posedge clk);
+          alloc(0, row, 6, sector);
+          if (fch_rng_free_valid) allocated_during++;
+          if (load_overlaps(0, sector, 6))
+            fail($sformatf("luma sector %0d handed out while a load of it is outstanding", sector));
+          push_record(0, sector, 6);
+        end
+      end
+    join
+    long_free = 1'b0;
+    wait_fills();
+    wait_loads();
+    $display("  luma free of %0d cycles: %0d quads delivered and %0d allocations made during it",
+             free_cycles, quads_during_free, allocated_during);
+    if (free_cycles != 239 - 39) fail($sformatf("luma free took %0d cycles", free_cycles));
+    if (quads_during_free == 0) fail("no load delivered while the skipped rows retired");
+    if (allocated_during == 0) fail("no allocation while the skipped rows retired");
+    stream_check = 1'b0;
+  endtask
+
   // Random demand and plain reads around both windows
   task automatic test_window_random(input int reads);
     int rows[2];
@@ -1054,6 +1147,7 @@ module tb_ring;
 
     test_index();
     test_window_skip();
+    test_free_under_load();
     test_window_random(8000);
     test_region(0, 64, 3);
     test_region(1, RING_SECTORS - 96, 5);
