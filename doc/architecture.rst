@@ -122,17 +122,26 @@ these a request can wait forever on a fill that has already ended.
 Each plane has its own window and its own ring region. A window advances
 when the codec reads a row at or below the window's first row plus the job's
 trailing count, and the rows above it retire in two steps. They stop hitting
-at once, and their sectors are freed when the retire marker reaches the head
-of the dispatch queue with every earlier load finished and no fill in flight
-to those rows.
+at once, and the request whose lookup moved the window carries a retire
+marker. The marker leaves the dispatch queue as its request enters it and
+waits beside the queue, so the requests behind it are dispatched as usual.
+Once every request queued ahead of the marker has been dispatched, we count
+the loads still owed to the decompressors and wait for that many to end.
+The rows are freed after that, when no fill is in flight to them. Requests
+behind the marker looked up the index after the window moved, so they only
+load rows inside the window, and no sector is reused while a load of it is
+outstanding. Each plane has one marker in progress and one waiting. A newer
+marker of the plane replaces the waiting one, because the window only moves
+down and the newer marker covers the same rows and more.
 
 A codec that stops reading for a run of intra rows comes back below its
 windows, so no later read lands inside them. The ring therefore counts each
 plane's demand reads below the window. A read inside the window clears the count,
 reads above it leave the count alone, and the fourth read below moves the
 window as if it had been inside, leaving the trailing count of rows above that
-read. The skipped rows retire through the normal marker, so one marker can
-free many rows at one row per cycle. The prefetcher restarts at the new first
+read. The skipped rows retire through the normal marker. The ring frees them at
+one row per cycle, which takes hundreds of cycles after a long skip in a tall
+frame, and dispatch goes on meanwhile. The prefetcher restarts at the new first
 row and neither walks nor reads the headers of the rows in between.
 
 Decompressor

@@ -2,6 +2,7 @@
 
 module bdn_fetch_check
   import bdn_pkg::*;
+  import bdn_fetch_pkg::*;
 #(
     parameter int unsigned REFS_W = 6
 ) (
@@ -54,6 +55,14 @@ module bdn_fetch_check
 
     // Queues that have no back pressure
     input logic [DECOMPRESSORS-1:0][1:0] mark_count,
+
+    // Retire markers
+    input logic          [        QUEUE_W:0]                         queue_count,
+    input logic          [              1:0]                         marker_valid,
+    input logic          [              1:0][        QUEUE_W:0]      marker_ahead,
+    input retire_stage_e [              1:0]                         marker_stage,
+    input logic          [              1:0][DECOMPRESSORS-1:0][2:0] marker_loads,
+    input logic          [DECOMPRESSORS-1:0][              2:0]      owed_count,
 
     // Prefetch against the windows
     input logic [      1:0][   ROW_W-1:0] rng_fch_window_first,
@@ -189,6 +198,17 @@ module bdn_fetch_check
   idle_empty :
   assert property (fch_job_idle |-> order_q.size() == 0);
 
+  // A marker only counts requests still queued and loads still owed
+  for (genvar p = 0; p < 2; p++) begin : g_marker
+    marker_ahead_queued :
+    assert property (marker_valid[p] |-> marker_ahead[p] <= queue_count);
+    for (genvar d = 0; d < DECOMPRESSORS; d++) begin : g_loads
+      marker_loads_owed :
+      assert property (marker_valid[p] && marker_stage[p] == RETIRE_LOADS
+          |-> marker_loads[p][d] <= owed_count[d]);
+    end
+  end
+
   // Prefetch stays inside the window, also right after the window skips
   // forward, and no header row is read behind the window start
   logic [ROW_W:0] walk_first;
@@ -247,6 +267,12 @@ bind bdn_fetch bdn_fetch_check u_fetch_check (
     .miss_release_entry  (u_miss.miss_release_entry),
     .miss_refs           (u_miss.refs_q),
     .mark_count          (mark_count),
+    .queue_count         (queue_count),
+    .marker_valid        ({u_dispatch.active_q[1].valid, u_dispatch.active_q[0].valid}),
+    .marker_ahead        ({u_dispatch.active_q[1].ahead, u_dispatch.active_q[0].ahead}),
+    .marker_stage        (u_dispatch.stage_q),
+    .marker_loads        (u_dispatch.loads_q),
+    .owed_count          (u_dispatch.owed_count),
     .rng_fch_window_first(rng_fch_window_first),
     .window_rows         (job_desc.window_rows),
     .walk_fire           (u_prefetch.walk_fire),

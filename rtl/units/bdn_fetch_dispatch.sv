@@ -78,12 +78,6 @@ module bdn_fetch_dispatch
     LOAD_MISS = 2'd2
   } load_kind_e;
 
-  typedef enum logic [1:0] {
-    RETIRE_AHEAD = 2'd0,
-    RETIRE_LOADS = 2'd1,
-    RETIRE_FREE  = 2'd2
-  } retire_stage_e;
-
   // A retire marker counts the requests still queued ahead of it
   typedef struct packed {
     logic             valid;

@@ -57,6 +57,14 @@ package bdn_fetch_pkg;
     logic                wait_fill;
   } queue_entry_t;
 
+  // Retire marker progress: requests still queued ahead of it, their loads,
+  // then the free
+  typedef enum logic [1:0] {
+    RETIRE_AHEAD = 2'd0,
+    RETIRE_LOADS = 2'd1,
+    RETIRE_FREE  = 2'd2
+  } retire_stage_e;
+
   // Miss buffer entry as seen by the dispatch queue head
   typedef struct packed {
     logic         ready;

@@ -48,6 +48,7 @@ module bdn_fetch_tracker_formal
   logic fch_job_stale;
   logic tracker_retire_busy;
   logic tracker_idle;
+  fetch_event_t tracker_read_event;
   /* verilator lint_on UNUSEDSIGNAL */
   logic m_axi_arvalid;
   logic m_axi_rready;
@@ -82,6 +83,7 @@ module bdn_fetch_tracker_formal
       .m_axi_rlast             (m_axi_rlast),
       .m_axi_rvalid            (m_axi_rvalid),
       .m_axi_rready            (m_axi_rready),
+      .tracker_read_event      (tracker_read_event),
       .tracker_event_fire      (tracker_event_fire),
       .tracker_event           (tracker_event),
       .fch_hdr_beat_valid      (fch_hdr_beat_valid),

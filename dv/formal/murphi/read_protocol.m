@@ -13,7 +13,7 @@ const
 type
   tile_t: 0..TILES-1;
   job_t: 0..JOBS-1;
-  slot_t: 0..SLOTS-1;
+  slot_t: scalarset(SLOTS);
   qindex_t: 0..QUEUE-1;
   gen_t: 0..1;
   entry_e: enum { EMPTY, INFLIGHT, PRESENT, FAULTED };
@@ -46,13 +46,11 @@ type
     ready: boolean;
     faulted: boolean;
     before: boolean;
-    loading: boolean;
     data: data_t;
   end;
 
 var
   job: job_t;
-  switched: boolean;
   window_first: tile_t;
   index: array [tile_t] of entry_e;
   ring: array [tile_t] of data_t;
@@ -110,7 +108,6 @@ begin
       queue[i].ready := (k = HIT) | (k = CONCEAL);
       queue[i].faulted := (k = CONCEAL);
       queue[i].before := false;
-      queue[i].loading := false;
       undefine queue[i].data;
       placed := true;
     endif;
@@ -157,7 +154,6 @@ end;
 startstate
 begin
   job := 0;
-  switched := false;
   window_first := 0;
   for t: tile_t do
     index[t] := EMPTY;
@@ -291,29 +287,20 @@ begin
 end;
 
 -- Dispatch in order: the head is served when its data is ready. A hit or
--- merge then loads from the ring and stays at the head until the load is
--- done, which stands for its load still owed to the decompressor.
+-- merge loads its record from the ring at dispatch.
 rule "dispatch"
-  queue[0].valid & queue[0].ready & !queue[0].loading
+  queue[0].valid & queue[0].ready
 ==>
 begin
-  if queue[0].faulted then
-    pop_head();
-  elsif queue[0].kind = MISSED then
-    assert queue[0].data.valid & queue[0].data.job = job & queue[0].data.tile = queue[0].tile
-      "wrong data returned as good";
-    pop_head();
-  else
-    queue[0].loading := true;
+  if !queue[0].faulted then
+    if queue[0].kind = MISSED then
+      assert queue[0].data.valid & queue[0].data.job = job & queue[0].data.tile = queue[0].tile
+        "wrong data returned as good";
+    else
+      assert ring[queue[0].tile].valid & ring[queue[0].tile].job = job &
+        ring[queue[0].tile].tile = queue[0].tile "wrong data returned as good";
+    endif;
   endif;
-end;
-
-rule "ring load done"
-  queue[0].valid & queue[0].loading
-==>
-begin
-  assert ring[queue[0].tile].valid & ring[queue[0].tile].job = job &
-    ring[queue[0].tile].tile = queue[0].tile "wrong data returned as good";
   pop_head();
 end;
 
@@ -336,7 +323,6 @@ rule "job switch"
   tracker.use = IDLE & queue_count() = 0 & !retire_pending
 ==>
 begin
-  switched := true;
   job := (job = JOBS - 1) ? 0 : job + 1;
   window_first := 0;
   demands := 0;
