@@ -191,4 +191,8 @@ of the tile and job a response belongs to. A response that reaches the wrong
 read after two generation flips is therefore caught as a fault, not returned
 as data. The model runs two tiles, one tracker, three responses in flight and
 a cycle of three jobs, and it leaves out sector allocation, the miss buffer's
-sharing and abort.
+sharing and abort. It also holds the retirement rule: demand reads go on while
+row 0 waits to retire, a hit or merge reads the ring when it is dispatched,
+and row 0 is only emptied once the requests queued ahead of its marker have
+been served. A retired row read as good data would break the model's data
+check.

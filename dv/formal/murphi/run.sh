@@ -5,11 +5,13 @@ here=$(cd "$(dirname "$0")" && pwd)
 out=${BUILD:-build}/murphi
 mkdir -p "$out"
 status=0
+# MODEL_THREADS caps the checker's threads, and 0 (the default) uses them all.
 # The pipeline model has a free-running clock rule, so stranding is checked by
 # its invariants rather than by stuttering detection.
 declare -A deadlock=([read_protocol]=stuttering [lookup_pipeline]=stuck)
 for model in read_protocol lookup_pipeline; do
-  rumur --deadlock-detection "${deadlock[$model]}" --output "$out/$model.c" "$here/$model.m"
+  rumur --threads "${MODEL_THREADS:-0}" --deadlock-detection "${deadlock[$model]}" \
+    --output "$out/$model.c" "$here/$model.m"
   cc -O2 -mcx16 -o "$out/$model" "$out/$model.c" -lpthread
   if timeout 300 "$out/$model" > "$out/$model.log" 2>&1; then
     tail -n 4 "$out/$model.log"
