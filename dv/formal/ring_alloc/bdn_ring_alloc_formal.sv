@@ -224,6 +224,47 @@ module bdn_ring_alloc_formal
     end
   end
 
+  // Invariants that make the properties above inductive: the allocator's
+  // head, free count and row totals follow the shadow queue, whose rows are
+  // in order and inside the owned slots
+  localparam int unsigned SLOTS = (PLANE == PLANE_LUMA) ? LUMA_SLOTS : CHROMA_SLOTS;
+
+  always_comb begin
+    if (rst_n && started_q && !job_start) begin
+      logic [7:0] sum;
+      assert (u_dut.head_q[PLANE] == SECTOR_W'(BASE) + SECTOR_W'(head_q));
+      assert (u_dut.free_q[PLANE] == (SECTOR_W + 1)'(REGION) - (SECTOR_W + 1)'(used_q));
+      assert (head_q < COUNT_W'(REGION));
+      assert (used_q <= COUNT_W'(REGION));
+      assert (entries_q <= (ENTRY_W + 1)'(REGION));
+      for (int p = 0; p < 2; p++) assert ({1'b0, u_dut.tail_q[p]} <= floor_q[p]);
+      sum = '0;
+      for (int e = 0; e < REGION; e++) begin
+        if ((ENTRY_W + 1)'(e) < entries_q) begin
+          sum = sum + 8'(entry_sectors_q[e]);
+          assert (entry_sectors_q[e] >= SECTORS_W'(1));
+          assert (entry_sectors_q[e] <= SECTORS_W'(MAX_SECTORS));
+          assert (entry_row_q[e] >= tail_q[PLANE]);
+          assert ({1'b0, entry_row_q[e]} < {1'b0, tail_q[PLANE]} + (ROW_W + 1)'(SLOTS));
+          assert (allocated_q[PLANE] && entry_row_q[e] <= last_row_q[PLANE]);
+          if (e > 0) assert (entry_row_q[e] >= entry_row_q[e-1]);
+        end
+      end
+      assert (sum == 8'(used_q));
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        logic [8:0] total;
+        total = '0;
+        for (int e = 0; e < REGION; e++) begin
+          if ((ENTRY_W + 1)'(e) < entries_q
+              && slot_of(PLANE, entry_row_q[e]) == slot_of(PLANE, ROW_W'(slot))) begin
+            total = total + 9'(entry_sectors_q[e]);
+          end
+        end
+        assert (u_dut.row_total_q[slot_of(PLANE, ROW_W'(slot))] == total);
+      end
+    end
+  end
+
   // Reachability of a record across the wrap point and of a retired row
   always_comb begin
     if (rst_n && started_q) begin

@@ -91,10 +91,15 @@ for seed in $(seq 100 147); do
   args="+seed=$seed +rate=$((10 + seed * 13 % 60)) +abort_at=$((400 + seed * 379 % 2600)) +edge"
   ((seed % 2)) && args="$args +real_ring"
   run "abort_edge_s$seed" $args >"$build/sweep.out"
-  grep -v '^pass' "$build/sweep.out" || true
   swept=$((swept + 1))
   grep -qE '^abort: outstanding fills [1-9][0-9]*, misses [1-9][0-9]*, header rows [1-9]' \
     "$build/abort_edge_s$seed.log" && full=$((full + 1))
+  # One failing seed decides the run, and a hung design would take minutes
+  # per seed
+  if grep -v '^pass' "$build/sweep.out"; then
+    echo "abort sweep stopped at its first failing seed"
+    break
+  fi
 done
 echo "abort sweep: $swept seeds, $full with fills, misses and header rows outstanding at the abort"
 if [[ $full -eq 0 ]]; then
