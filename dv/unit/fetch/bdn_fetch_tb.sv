@@ -1021,8 +1021,9 @@ module bdn_fetch_tb;
       end
       // Duplicate of the pending ID's last response, sent ahead of its AR
       if (m_axi_arvalid && !m_axi_arready && !replay_active && replays_sent < replay_budget
-          && finished.exists(int'(m_axi_arid)) && (replay_id < 0 || replay_id == int'(m_axi_arid)))
-      begin
+          && finished.exists(
+              int'(m_axi_arid)
+          ) && (replay_id < 0 || replay_id == int'(m_axi_arid))) begin
         response_t response;
         response = finished[int'(m_axi_arid)];
         response.sent = 0;
@@ -1033,8 +1034,9 @@ module bdn_fetch_tb;
         replay_active = 1'b1;
         replays_sent++;
         if ($test$plusargs("trace"))
-          $display("%0d replay id %h addr %h len %0d", cycle, response.id, response.addr,
-                   response.len);
+          $display(
+              "%0d replay id %h addr %h len %0d", cycle, response.id, response.addr, response.len
+          );
       end
       m_axi_arready <= chance(80) && !replay_active;
 
@@ -1217,8 +1219,8 @@ module bdn_fetch_tb;
     end
     if (rst_n && u_dut.lookup_queue_valid) begin
       entry_cycle.push_back(cycle);
-      entry_hit.push_back(u_dut.lookup_queue_entry.source == SOURCE_RING
-                          && !u_dut.lookup_queue_entry.wait_fill);
+      entry_hit.push_back(
+          u_dut.lookup_queue_entry.source == SOURCE_RING && !u_dut.lookup_queue_entry.wait_fill);
     end
     if (rst_n && fch_apt_route_valid && entry_cycle.size() != 0) begin
       if (entry_hit[0] && int'(cycle - entry_cycle[0]) > hit_wait)
@@ -1300,8 +1302,8 @@ module bdn_fetch_tb;
               && m_axi_araddr < {job_desc.reference_header_base[p], 12'h000} + 40'h1_0000)
             header = 1'b1;
         end
-        header_next = header;
-        record_next = !header;
+        header_next  = header;
+        record_next  = !header;
         sectors_next = (int'(m_axi_arlen) + 1) / 2;
         if (header) header_reads_expected++;
         else begin
@@ -1323,8 +1325,12 @@ module bdn_fetch_tb;
       if (idle_drops == 0) begin
         fail($sformatf(
              "idle dropped after the drain: tracker %b prefetch %b lookup %b dispatch %b miss %b",
-             u_dut.tracker_idle, u_dut.prefetch_idle, u_dut.lookup_idle,
-             u_dut.dispatch_idle, u_dut.miss_idle));
+             u_dut.tracker_idle,
+             u_dut.prefetch_idle,
+             u_dut.lookup_idle,
+             u_dut.dispatch_idle,
+             u_dut.miss_idle
+             ));
       end
       idle_drops++;
     end
@@ -1434,12 +1440,12 @@ module bdn_fetch_tb;
       if (stale_count < replays_sent) fail("a duplicate was not counted as stale");
     end
     if (real_ring) $display("ring: %0d cycles checked against the model", ring_checks);
-    $display("retire: longest free %0d rows, %0d dispatches during frees of 100 rows or more, longest hit wait %0d cycles",
-             longest_free + 1, free_dispatches, hit_wait);
+    $display(
+        "retire: longest free %0d rows, %0d dispatches during frees of 100 rows or more, longest hit wait %0d cycles",
+        longest_free + 1, free_dispatches, hit_wait);
     if (tall_mode) begin
       if (skips[0] == 0 || tail_row[0] < 298) fail("the luma window never skipped the intra rows");
-      if (real_ring && free_dispatches == 0)
-        fail("no dispatch while the skipped rows were freed");
+      if (real_ring && free_dispatches == 0) fail("no dispatch while the skipped rows were freed");
     end
     if (skip_mode) begin
       $display("skip: windows skipped %0d/%0d times, first rows %0d/%0d, tail rows %0d/%0d",
@@ -1465,8 +1471,8 @@ module bdn_fetch_tb;
       end
       $display("abort: %0d dispatches concealed with slverr", concealed);
       $display("abort: outstanding fills %0d, misses %0d, header rows %0d, miss headers %0d",
-               abort_reads[READ_FILL], abort_reads[READ_MISS_DATA],
-               abort_reads[READ_HEADER_ROW], abort_reads[READ_MISS_HEADER]);
+               abort_reads[READ_FILL], abort_reads[READ_MISS_DATA], abort_reads[READ_HEADER_ROW],
+               abort_reads[READ_MISS_HEADER]);
     end else if (marked == 0 && $test$plusargs("expect_mark")) begin
       fail("marked tile never concealed");
     end
@@ -1491,10 +1497,10 @@ module bdn_fetch_tb;
       if (!job_abort && (ring == 0 || miss == 0 || shared == 0))
         fail("a dispatch kind never occurred");
     end
-    $display("events: hit %0d, merged %0d, missed %0d, faulted %0d; record reads %0d (%0d sectors), header reads %0d",
-             class_counts[CLASS_HIT], class_counts[CLASS_MERGED], class_counts[CLASS_MISSED],
-             class_counts[CLASS_FAULTED], record_reads_seen, record_sectors_seen,
-             header_reads_seen);
+    $display(
+        "events: hit %0d, merged %0d, missed %0d, faulted %0d; record reads %0d (%0d sectors), header reads %0d",
+        class_counts[CLASS_HIT], class_counts[CLASS_MERGED], class_counts[CLASS_MISSED],
+        class_counts[CLASS_FAULTED], record_reads_seen, record_sectors_seen, header_reads_seen);
     if (class_counts.sum() != sent || class_expected.size() != 0)
       fail($sformatf("%0d tile events for %0d requests", class_counts.sum(), sent));
     if (record_reads_seen != record_reads_expected || header_reads_seen != header_reads_expected

@@ -633,8 +633,15 @@ module tb_ring;
       if (int'(open[i].request.plane) != plane) continue;
       for (int a = 0; a < sectors; a++) begin
         for (int b = 0; b < int'(open[i].request.sectors); b++) begin
-          if ((sector - region_base(plane) + a) % region_size(plane)
-              == (int'(open[i].request.sector) - region_base(plane) + b) % region_size(plane))
+          if ((sector - region_base(
+                  plane
+              ) + a) % region_size(
+                  plane
+              ) == (int'(open[i].request.sector) - region_base(
+                  plane
+              ) + b) % region_size(
+                  plane
+              ))
             return 1'b1;
         end
       end
@@ -676,8 +683,9 @@ module tb_ring;
     for (int row = 100; row < 272; row++) codec_row(row, 272, 16, reads_below, reads);
     stream_end();
     free_rows(1, int'(rng_fch_window_first[1]) - 1, free_cycles);
-    for (int row = int'(rng_fch_window_first[1]); row < int'(rng_fch_window_first[1]) + 12; row++)
-    begin
+    for (
+        int row = int'(rng_fch_window_first[1]); row < int'(rng_fch_window_first[1]) + 12; row++
+    ) begin
       alloc(1, row, 4, sector);
       push_record(1, sector, 4);
       chroma_sectors.push_back(sector);
@@ -695,8 +703,9 @@ module tb_ring;
         end
       end
       begin
-        for (int row = int'(rng_fch_window_first[0]); row < int'(rng_fch_window_first[0]) + 8; row++)
-        begin
+        for (
+            int row = int'(rng_fch_window_first[0]); row < int'(rng_fch_window_first[0]) + 8; row++
+        ) begin
           while (int'(rng_fch_tail_row[0]) + LUMA_SLOTS <= row) @(posedge clk);
           alloc(0, row, 6, sector);
           if (fch_rng_free_valid) allocated_during++;
