@@ -9,12 +9,13 @@ mkdir -p "$build"
 cd "$root" || exit 1
 export TMPDIR=/tmp
 
-# Proof folder, sby task and what a pass means. The bounded proofs (bmc-N)
-# hold for the first N cycles after reset only, and a cover task passes when
-# every cover statement of its harness is reached.
+# Proof folder, sby task, what a pass means and, where it differs from the
+# default, the time limit in seconds. The bounded proofs (bmc-N) hold for the
+# first N cycles after reset only, and a cover task passes when every cover
+# statement of its harness is reached.
 proofs=(
-  "ring_alloc luma bmc-8"
-  "ring_alloc chroma bmc-8"
+  "ring_alloc luma full 1800"
+  "ring_alloc chroma full 1500"
   "ring_alloc cover cover"
   "fetch_tracker bmc bmc-10"
   "fetch_tracker cover cover"
@@ -26,7 +27,7 @@ proofs=(
 
 failed=0
 for entry in "${proofs[@]}"; do
-  read -r name task kind <<<"$entry"
+  read -r name task kind proof_limit <<<"$entry"
   sby_file="dv/formal/$name/$name.sby"
   work="$build/${name}_$task"
   log="$build/${name}_$task.log"
@@ -34,7 +35,7 @@ for entry in "${proofs[@]}"; do
   if ! command -v sby >/dev/null; then
     status=ERROR
   else
-    timeout "$limit" sby -f -d "$work" "$sby_file" "$task" >"$log" 2>&1
+    timeout "${proof_limit:-$limit}" sby -f -d "$work" "$sby_file" "$task" >"$log" 2>&1
     rc=$?
     case $rc in
       0) status=PASS ;;

@@ -3,8 +3,9 @@
 module bdn_ring_alloc_formal
   import bdn_pkg::*;
 #(
-    parameter logic        PLANE  = PLANE_LUMA,
-    parameter int unsigned REGION = 7
+    parameter logic        PLANE      = PLANE_LUMA,
+    parameter int unsigned REGION     = 7,
+    parameter bit          INVARIANTS = 1'b0
 ) (
     input logic                 clk,
     input logic                 rst_n,
@@ -226,11 +227,12 @@ module bdn_ring_alloc_formal
 
   // Invariants that make the properties above inductive: the allocator's
   // head, free count and row totals follow the shadow queue, whose rows are
-  // in order and inside the owned slots
+  // in order and inside the owned slots. The cover run leaves them out to
+  // stay fast.
   localparam int unsigned SLOTS = (PLANE == PLANE_LUMA) ? LUMA_SLOTS : CHROMA_SLOTS;
 
   always_comb begin
-    if (rst_n && started_q && !job_start) begin
+    if (INVARIANTS && rst_n && started_q && !job_start) begin
       logic [7:0] sum;
       assert (u_dut.head_q[PLANE] == SECTOR_W'(BASE) + SECTOR_W'(head_q));
       assert (u_dut.free_q[PLANE] == (SECTOR_W + 1)'(REGION) - (SECTOR_W + 1)'(used_q));
@@ -255,8 +257,11 @@ module bdn_ring_alloc_formal
         logic [8:0] total;
         total = '0;
         for (int e = 0; e < REGION; e++) begin
-          if ((ENTRY_W + 1)'(e) < entries_q
-              && slot_of(PLANE, entry_row_q[e]) == slot_of(PLANE, ROW_W'(slot))) begin
+          if ((ENTRY_W + 1)'(e) < entries_q && slot_of(
+                  PLANE, entry_row_q[e]
+              ) == slot_of(
+                  PLANE, ROW_W'(slot)
+              )) begin
             total = total + 9'(entry_sectors_q[e]);
           end
         end
