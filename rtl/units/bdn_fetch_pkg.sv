@@ -55,9 +55,15 @@ package bdn_fetch_pkg;
     load_source_e        source;
     fault_cause_e        cause;
     logic                wait_fill;
-    logic                retire;
-    logic [ROW_W-1:0]    retire_upto;
   } queue_entry_t;
+
+  // Retire marker progress: requests still queued ahead of it, their loads,
+  // then the free
+  typedef enum logic [1:0] {
+    RETIRE_AHEAD = 2'd0,
+    RETIRE_LOADS = 2'd1,
+    RETIRE_FREE  = 2'd2
+  } retire_stage_e;
 
   // Miss buffer entry as seen by the dispatch queue head
   typedef struct packed {

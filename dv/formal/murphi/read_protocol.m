@@ -13,7 +13,7 @@ const
 type
   tile_t: 0..TILES-1;
   job_t: 0..JOBS-1;
-  slot_t: 0..SLOTS-1;
+  slot_t: scalarset(SLOTS);
   qindex_t: 0..QUEUE-1;
   gen_t: 0..1;
   entry_e: enum { EMPTY, INFLIGHT, PRESENT, FAULTED };
@@ -45,12 +45,12 @@ type
     tile: tile_t;
     ready: boolean;
     faulted: boolean;
+    before: boolean;
     data: data_t;
   end;
 
 var
   job: job_t;
-  switched: boolean;
   window_first: tile_t;
   index: array [tile_t] of entry_e;
   ring: array [tile_t] of data_t;
@@ -107,7 +107,8 @@ begin
       queue[i].tile := t;
       queue[i].ready := (k = HIT) | (k = CONCEAL);
       queue[i].faulted := (k = CONCEAL);
-      if k = HIT then queue[i].data := ring[t]; else undefine queue[i].data; endif;
+      queue[i].before := false;
+      undefine queue[i].data;
       placed := true;
     endif;
   endfor;
@@ -137,7 +138,6 @@ begin
       if queue[i].valid & queue[i].kind = MERGE & queue[i].tile = t then
         queue[i].ready := true;
         queue[i].faulted := (index[t] = FAULTED);
-        if index[t] = PRESENT then queue[i].data := ring[t]; endif;
       endif;
     endfor;
   else
@@ -154,7 +154,6 @@ end;
 startstate
 begin
   job := 0;
-  switched := false;
   window_first := 0;
   for t: tile_t do
     index[t] := EMPTY;
@@ -194,9 +193,15 @@ endruleset;
 -- Codec demand read, looked up in the index
 ruleset t: tile_t do
   rule "demand"
-    demands < 3 & queue_count() < QUEUE & !retire_pending
+    demands < 3 & queue_count() < QUEUE
   ==>
   begin
+    -- the retire marker waits for the requests queued ahead of it
+    if t = 1 & window_first = 0 then
+      for i: qindex_t do
+        if queue[i].valid then queue[i].before := true; endif;
+      endfor;
+    endif;
     demands := demands + 1;
     if t < window_first then
       if tracker.use = IDLE & !tracker.quarantined & network_free() then
@@ -281,21 +286,30 @@ begin
   tracker.quarantined := false;
 end;
 
--- Dispatch in order: the head is served when its data is ready
+-- Dispatch in order: the head is served when its data is ready. A hit or
+-- merge loads its record from the ring at dispatch.
 rule "dispatch"
   queue[0].valid & queue[0].ready
 ==>
 begin
   if !queue[0].faulted then
-    assert queue[0].data.valid & queue[0].data.job = job & queue[0].data.tile = queue[0].tile
-      "wrong data returned as good";
+    if queue[0].kind = MISSED then
+      assert queue[0].data.valid & queue[0].data.job = job & queue[0].data.tile = queue[0].tile
+        "wrong data returned as good";
+    else
+      assert ring[queue[0].tile].valid & ring[queue[0].tile].job = job &
+        ring[queue[0].tile].tile = queue[0].tile "wrong data returned as good";
+    endif;
   endif;
   pop_head();
 end;
 
--- Physical retirement of row 0 once no earlier load and no fill is pending
+-- Physical retirement of row 0 once the requests queued ahead of the marker
+-- have been served and their loads are done, and no fill is pending. Later
+-- requests go on meanwhile.
 rule "retire"
-  retire_pending & queue_count() = 0 & !(tracker.use = FILL & tracker.tile = 0)
+  retire_pending & !(tracker.use = FILL & tracker.tile = 0) &
+  forall i: qindex_t do !(queue[i].valid & queue[i].before) endforall
 ==>
 begin
   index[0] := EMPTY;
@@ -309,7 +323,6 @@ rule "job switch"
   tracker.use = IDLE & queue_count() = 0 & !retire_pending
 ==>
 begin
-  switched := true;
   job := (job = JOBS - 1) ? 0 : job + 1;
   window_first := 0;
   demands := 0;
