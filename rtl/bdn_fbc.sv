@@ -193,9 +193,6 @@ module bdn_fbc
   fault_record_t fch_job_fault;
   logic job_fch_fault_ready;
   logic fch_job_stale;
-  /* verilator lint_off UNUSEDSIGNAL */  // no bandwidth counters yet
-  fetch_event_t fch_job_event;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [DECOMPRESSORS-1:0] dcp_job_fault_valid;
   fault_record_t [DECOMPRESSORS-1:0] dcp_job_fault;
   logic [DECOMPRESSORS-1:0] job_dcp_fault_ready;
@@ -207,8 +204,6 @@ module bdn_fbc
   logic [DECOMPRESSORS-1:0] dcp_job_idle;
   fetch_event_t fch_job_event;
   write_event_t wre_job_event;
-
-  assign fch_job_event = '0;
 
   bdn_reset_sync u_reset_sync (
       .clk      (clk),
