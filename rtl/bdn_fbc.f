@@ -26,6 +26,7 @@ rtl/units/bdn_fetch_prefetch.sv
 rtl/units/bdn_fetch_lookup.sv
 rtl/units/bdn_fetch_miss.sv
 rtl/units/bdn_fetch_dispatch.sv
+rtl/units/bdn_fetch_verify.sv
 rtl/units/bdn_fetch.sv
 rtl/units/bdn_decompressor_parser.sv
 rtl/units/bdn_decompressor_lane.sv

@@ -173,6 +173,9 @@ module bdn_fbc
   logic [DECOMPRESSORS-1:0] dcp_fch_mark_valid;
   tile_pos_t [DECOMPRESSORS-1:0] dcp_fch_mark_pos;
   fault_cause_e [DECOMPRESSORS-1:0] dcp_fch_mark_cause;
+  logic [DECOMPRESSORS-1:0] dcp_fch_verify_valid;
+  verify_request_t [DECOMPRESSORS-1:0] dcp_fch_verify;
+  logic [DECOMPRESSORS-1:0] fch_dcp_verify_ready;
   logic [DECOMPRESSORS-1:0] dcp_apt_valid;
   read_beat_t [DECOMPRESSORS-1:0] dcp_apt_beat;
   logic [DECOMPRESSORS-1:0] apt_dcp_ready;
@@ -484,6 +487,9 @@ module bdn_fbc
       .dcp_fch_mark_valid     (dcp_fch_mark_valid),
       .dcp_fch_mark_pos       (dcp_fch_mark_pos),
       .dcp_fch_mark_cause     (dcp_fch_mark_cause),
+      .dcp_fch_verify_valid   (dcp_fch_verify_valid),
+      .dcp_fch_verify         (dcp_fch_verify),
+      .fch_dcp_verify_ready   (fch_dcp_verify_ready),
       .m_axi_arid             (m_axi_arid),
       .m_axi_araddr           (m_axi_araddr),
       .m_axi_arlen            (m_axi_arlen),
@@ -521,6 +527,9 @@ module bdn_fbc
         .dcp_fch_mark_valid (dcp_fch_mark_valid[unit]),
         .dcp_fch_mark_pos   (dcp_fch_mark_pos[unit]),
         .dcp_fch_mark_cause (dcp_fch_mark_cause[unit]),
+        .dcp_fch_verify_valid(dcp_fch_verify_valid[unit]),
+        .dcp_fch_verify     (dcp_fch_verify[unit]),
+        .fch_dcp_verify_ready(fch_dcp_verify_ready[unit]),
         .dcp_job_fault_valid(dcp_job_fault_valid[unit]),
         .dcp_job_fault      (dcp_job_fault[unit]),
         .job_dcp_fault_ready(job_dcp_fault_ready[unit]),

@@ -8,30 +8,33 @@
 module bdn_decompressor
   import bdn_pkg::*;
 (
-    input  logic          clk,
-    input  logic          rst_n,
+    input  logic            clk,
+    input  logic            rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only some job fields apply here, and the dispatch cause belongs to the fetch engine
-    input  job_desc_t     job_desc,
-    input  logic          fch_dcp_valid,
-    input  dispatch_t     fch_dcp_dispatch,
+    input  job_desc_t       job_desc,
+    input  logic            fch_dcp_valid,
+    input  dispatch_t       fch_dcp_dispatch,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic          dcp_fch_ready,
-    input  logic          rng_dcp_word_valid,
-    input  load_word_t    rng_dcp_word,
-    input  logic          fch_dcp_word_valid,
-    input  load_word_t    fch_dcp_word,
-    output logic          dcp_fch_load_done,
-    output logic          dcp_fch_mark_valid,
-    output tile_pos_t     dcp_fch_mark_pos,
-    output fault_cause_e  dcp_fch_mark_cause,
-    output logic          dcp_job_fault_valid,
-    output fault_record_t dcp_job_fault,
-    input  logic          job_dcp_fault_ready,
-    output logic          dcp_apt_valid,
-    output read_beat_t    dcp_apt_beat,
-    input  logic          apt_dcp_ready,
-    output logic          dcp_job_idle
+    output logic            dcp_fch_ready,
+    input  logic            rng_dcp_word_valid,
+    input  load_word_t      rng_dcp_word,
+    input  logic            fch_dcp_word_valid,
+    input  load_word_t      fch_dcp_word,
+    output logic            dcp_fch_load_done,
+    output logic            dcp_fch_mark_valid,
+    output tile_pos_t       dcp_fch_mark_pos,
+    output fault_cause_e    dcp_fch_mark_cause,
+    output logic            dcp_fch_verify_valid,
+    output verify_request_t dcp_fch_verify,
+    input  logic            fch_dcp_verify_ready,
+    output logic            dcp_job_fault_valid,
+    output fault_record_t   dcp_job_fault,
+    input  logic            job_dcp_fault_ready,
+    output logic            dcp_apt_valid,
+    output read_beat_t      dcp_apt_beat,
+    input  logic            apt_dcp_ready,
+    output logic            dcp_job_idle
 );
 
   localparam int unsigned SLOTS = 2;
@@ -60,6 +63,10 @@ module bdn_decompressor
   logic         [SLOTS-1:0]                                   slot_ecc_q;
   logic         [SLOTS-1:0]                                   slot_crc_bad_q;
   logic         [SLOTS-1:0]                                   slot_lengths_ok_q;
+  logic         [SLOTS-1:0]                                   slot_prefix_zero_q;
+  logic         [SLOTS-1:0]                                   slot_prefix_range_q;
+  logic         [SLOTS-1:0]                                   slot_verify_q;
+  logic         [SLOTS-1:0][   SECTORS_W-1:0]                 slot_verify_sectors_q;
   logic         [SLOTS-1:0][   TILE_ROWS-1:1][BIT_ADDR_W-1:0] slot_start_q;
   logic         [SLOTS-1:0][  BIT_ADDR_W-1:0]                 slot_total_q;
   logic         [SLOTS-1:0]                                   slot_checked_q;
@@ -248,6 +255,8 @@ module bdn_decompressor
   logic [BIT_ADDR_W-1:0] start3;
   logic [BIT_ADDR_W-1:0] total;
   logic lengths_ok;
+  logic prefix_zero;
+  logic prefix_range;
   tile_mode_e prefix_mode;
 
   assign lengths = crc_quad_s1[TILE_ROWS*LENGTH_W-1:0];
@@ -266,7 +275,11 @@ module bdn_decompressor
     max_length = depth10 ? LENGTH_W'(TILE_COLS * (UNARY_MAX + 10)) :
                            LENGTH_W'(TILE_COLS * (UNARY_MAX + 8));
     lengths_ok = 1'b1;
+    prefix_zero = 1'b1;
+    prefix_range = 1'b1;
     for (int r = 0; r < TILE_ROWS; r++) begin
+      prefix_zero = prefix_zero && lengths[r] == '0;
+      prefix_range = prefix_range && lengths[r] >= LENGTH_W'(TILE_COLS) && lengths[r] <= max_length;
       unique case (prefix_mode)
         MODE_CONSTANT: lengths_ok = lengths_ok && lengths[r] == '0;
         MODE_RAW: lengths_ok = lengths_ok && lengths[r] == raw_length;
@@ -285,6 +298,13 @@ module bdn_decompressor
     end
     if (crc_valid_s1 && crc_last_s1) begin
       slot_crc_bad_q[crc_slot_s1] <= (crc_next != record_q[crc_slot_s1][0][63:48]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (crc_valid_s1 && crc_first_s1) begin
+      slot_prefix_zero_q[crc_slot_s1]  <= prefix_zero;
+      slot_prefix_range_q[crc_slot_s1] <= prefix_range;
     end
   end
 
@@ -311,6 +331,9 @@ module bdn_decompressor
   logic decide_slot_q;
   logic [SECTORS_W-1:0] implied_sectors;
   logic prefix_ok;
+  logic prefix_legal;
+  logic [SECTORS_W-1:0] prefix_sectors;
+  logic decide_verify;
   fault_cause_e decide_cause;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -335,10 +358,23 @@ module bdn_decompressor
     endcase
     prefix_ok = slot_lengths_ok_q[decide_slot_q] &&
                 implied_sectors == slot_header_q[decide_slot_q].sectors;
+
+    // A prefix that disagrees with its header but makes a legal record on its
+    // own is handed to the fetch engine for a verify read
+    prefix_sectors = slot_prefix_zero_q[decide_slot_q] ? SECTORS_W'(1) : rounded[SECTORS_W-1:0];
+    prefix_legal = slot_prefix_zero_q[decide_slot_q] || (slot_prefix_range_q[decide_slot_q] &&
+        rounded[BIT_ADDR_W-9:SECTORS_W] == '0 &&
+        rounded[SECTORS_W-1:0] <= (depth10 ? SECTORS_W'(6) : SECTORS_W'(5)));
+    decide_verify = !slot_ecc_q[decide_slot_q] && !prefix_ok && prefix_legal;
+
     if (slot_ecc_q[decide_slot_q]) decide_cause = CAUSE_ECC;
     else if (!prefix_ok) decide_cause = CAUSE_LENGTH;
     else if (slot_crc_bad_q[decide_slot_q]) decide_cause = CAUSE_CRC;
     else decide_cause = CAUSE_NONE;
+  end
+
+  always_ff @(posedge clk) begin
+    if (decide_valid_q && decide_verify) slot_verify_sectors_q[decide_slot_q] <= prefix_sectors;
   end
 
   // Parsers
@@ -483,24 +519,29 @@ module bdn_decompressor
   // Faults: decision, then consumed lengths at row end
   logic [SLOTS-1:0] fault_raise;
   fault_cause_e [SLOTS-1:0] fault_raise_cause;
+  logic [SLOTS-1:0] fault_raise_verify;
   logic report_order_q;
   logic report_slot;
   logic mark_slot;
+  logic verify_slot;
 
   always_comb begin
     fault_raise = '0;
     fault_raise_cause = {SLOTS{CAUSE_LENGTH}};
+    fault_raise_verify = '0;
     for (int r = 0; r < TILE_ROWS; r++) begin
       if (row_done[r] && !row_length_ok[r]) fault_raise[done_slot_q[r]] = 1'b1;
     end
     if (decide_valid_q && decide_cause != CAUSE_NONE) begin
       fault_raise[decide_slot_q] = 1'b1;
       fault_raise_cause[decide_slot_q] = decide_cause;
+      fault_raise_verify[decide_slot_q] = decide_verify;
     end
   end
 
   assign report_slot = slot_report_q[report_order_q] ? report_order_q : !report_order_q;
   assign mark_slot   = slot_mark_q[0] ? 1'b0 : 1'b1;
+  assign verify_slot = slot_verify_q[0] ? 1'b0 : 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -509,6 +550,7 @@ module bdn_decompressor
       slot_cause_q   <= {SLOTS{CAUSE_NONE}};
       slot_report_q  <= '0;
       slot_mark_q    <= '0;
+      slot_verify_q  <= '0;
       report_order_q <= 1'b0;
     end else begin
       if (|fault_raise && !(|slot_report_q)) report_order_q <= fault_raise[0] ? 1'b0 : 1'b1;
@@ -522,7 +564,8 @@ module bdn_decompressor
           if (fault_raise[s] && !slot_fault_q[s]) begin
             slot_fault_q[s]  <= 1'b1;
             slot_cause_q[s]  <= fault_raise_cause[s];
-            slot_report_q[s] <= 1'b1;
+            slot_report_q[s] <= !fault_raise_verify[s];
+            slot_verify_q[s] <= fault_raise_verify[s];
             slot_mark_q[s]   <= slot_ring_q[s];
           end
         end
@@ -530,6 +573,9 @@ module bdn_decompressor
           slot_report_q[s] <= 1'b0;
         end
         if (dcp_fch_mark_valid && mark_slot == 1'(s)) slot_mark_q[s] <= 1'b0;
+        if (dcp_fch_verify_valid && fch_dcp_verify_ready && verify_slot == 1'(s)) begin
+          slot_verify_q[s] <= 1'b0;
+        end
       end
     end
   end
@@ -542,6 +588,9 @@ module bdn_decompressor
   assign dcp_fch_mark_valid = |slot_mark_q;
   assign dcp_fch_mark_pos = slot_pos_q[mark_slot];
   assign dcp_fch_mark_cause = slot_cause_q[mark_slot];
+  assign dcp_fch_verify_valid = |slot_verify_q;
+  assign dcp_fch_verify.pos = slot_pos_q[verify_slot];
+  assign dcp_fch_verify.sectors = slot_verify_sectors_q[verify_slot];
 
   // Reconstruction wavefront
   logic [TILE_ROWS-1:1] wave_q;
@@ -683,7 +732,7 @@ module bdn_decompressor
 
         if (slot_clear[s]) slot_live_q[s] <= 1'b1;
         else if (&slot_parsed_q[s] && slot_checked_q[s] && !slot_report_q[s] && !slot_mark_q[s] &&
-                 slot_old_users_q[s] == '0) begin
+                 !slot_verify_q[s] && slot_old_users_q[s] == '0) begin
           slot_live_q[s] <= 1'b0;
         end
 

@@ -61,15 +61,18 @@ module bdn_fetch
     input  logic                                     rng_fch_load_ready,
 
     // Decompressors
-    output logic         [DECOMPRESSORS-1:0] fch_dcp_valid,
-    output dispatch_t    [DECOMPRESSORS-1:0] fch_dcp_dispatch,
-    input  logic         [DECOMPRESSORS-1:0] dcp_fch_ready,
-    output logic         [DECOMPRESSORS-1:0] fch_dcp_word_valid,
-    output load_word_t   [DECOMPRESSORS-1:0] fch_dcp_word,
-    input  logic         [DECOMPRESSORS-1:0] dcp_fch_load_done,
-    input  logic         [DECOMPRESSORS-1:0] dcp_fch_mark_valid,
-    input  tile_pos_t    [DECOMPRESSORS-1:0] dcp_fch_mark_pos,
-    input  fault_cause_e [DECOMPRESSORS-1:0] dcp_fch_mark_cause,
+    output logic            [DECOMPRESSORS-1:0] fch_dcp_valid,
+    output dispatch_t       [DECOMPRESSORS-1:0] fch_dcp_dispatch,
+    input  logic            [DECOMPRESSORS-1:0] dcp_fch_ready,
+    output logic            [DECOMPRESSORS-1:0] fch_dcp_word_valid,
+    output load_word_t      [DECOMPRESSORS-1:0] fch_dcp_word,
+    input  logic            [DECOMPRESSORS-1:0] dcp_fch_load_done,
+    input  logic            [DECOMPRESSORS-1:0] dcp_fch_mark_valid,
+    input  tile_pos_t       [DECOMPRESSORS-1:0] dcp_fch_mark_pos,
+    input  fault_cause_e    [DECOMPRESSORS-1:0] dcp_fch_mark_cause,
+    input  logic            [DECOMPRESSORS-1:0] dcp_fch_verify_valid,
+    input  verify_request_t [DECOMPRESSORS-1:0] dcp_fch_verify,
+    output logic            [DECOMPRESSORS-1:0] fch_dcp_verify_ready,
 
     // DRAM read channel
     output logic [  DRAM_ID_W-1:0] m_axi_arid,
@@ -105,6 +108,9 @@ module bdn_fetch
   logic tracker_miss_ready;
   logic tracker_event_fire;
   read_event_t tracker_event;
+  logic verify_tracker_valid;
+  read_request_t verify_tracker_request;
+  logic tracker_verify_ready;
 
   // Header lookups
   logic prefetch_lookup_valid;
@@ -168,6 +174,23 @@ module bdn_fetch
   logic dispatch_idle;
   logic miss_idle;
 
+  // Verify reads
+  logic tracker_fault_valid;
+  fault_record_t tracker_fault;
+  logic tracker_fault_ready;
+  logic verify_fault_valid;
+  fault_record_t verify_fault;
+  logic verify_fault_ready;
+  logic fault_verify_q;
+  logic fault_pick_verify;
+  logic verify_mark_valid;
+  tile_pos_t verify_mark_pos;
+  fault_cause_e verify_mark_cause;
+  logic verify_mark_ready;
+  logic verify_mark_owned;
+  logic [SLOT_W-1:0] verify_mark_slot;
+  logic verify_idle;
+
   bdn_fetch_tracker u_tracker (
       .clk                     (clk),
       .rst_n                   (rst_n),
@@ -178,6 +201,9 @@ module bdn_fetch
       .miss_tracker_valid      (miss_tracker_valid),
       .miss_tracker_request    (miss_tracker_request),
       .tracker_miss_ready      (tracker_miss_ready),
+      .verify_tracker_valid    (verify_tracker_valid),
+      .verify_tracker_request  (verify_tracker_request),
+      .tracker_verify_ready    (tracker_verify_ready),
       .m_axi_arid              (m_axi_arid),
       .m_axi_araddr            (m_axi_araddr),
       .m_axi_arlen             (m_axi_arlen),
@@ -198,9 +224,9 @@ module bdn_fetch
       .fch_rng_fill_valid      (fch_rng_fill_valid),
       .fch_rng_fill_word       (fch_rng_fill_word),
       .rng_fch_fill_ready      (rng_fch_fill_ready),
-      .fch_job_fault_valid     (fch_job_fault_valid),
-      .fch_job_fault           (fch_job_fault),
-      .job_fch_fault_ready     (job_fch_fault_ready),
+      .fch_job_fault_valid     (tracker_fault_valid),
+      .fch_job_fault           (tracker_fault),
+      .job_fch_fault_ready     (tracker_fault_ready),
       .fch_job_stale           (fch_job_stale),
       .retire_plane            (retire_plane),
       .retire_upto             (retire_upto),
@@ -340,6 +366,42 @@ module bdn_fetch
       .miss_idle           (miss_idle)
   );
 
+  bdn_fetch_verify u_verify (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .job_desc              (job_desc),
+      .job_abort             (job_abort),
+      .dcp_fch_verify_valid  (dcp_fch_verify_valid),
+      .dcp_fch_verify        (dcp_fch_verify),
+      .fch_dcp_verify_ready  (fch_dcp_verify_ready),
+      .verify_tracker_valid  (verify_tracker_valid),
+      .verify_tracker_request(verify_tracker_request),
+      .tracker_verify_ready  (tracker_verify_ready),
+      .tracker_event_fire    (tracker_event_fire),
+      .tracker_event         (tracker_event),
+      .verify_fault_valid    (verify_fault_valid),
+      .verify_fault          (verify_fault),
+      .verify_fault_ready    (verify_fault_ready),
+      .verify_mark_valid     (verify_mark_valid),
+      .verify_mark_pos       (verify_mark_pos),
+      .verify_mark_cause     (verify_mark_cause),
+      .verify_mark_ready     (verify_mark_ready),
+      .verify_idle           (verify_idle)
+  );
+
+  // Fault records, tracker first. A verify record that was offered keeps the
+  // port until it is taken, so the record on the port never changes.
+  assign fault_pick_verify = verify_fault_valid && (!tracker_fault_valid || fault_verify_q);
+  assign fch_job_fault_valid = tracker_fault_valid || verify_fault_valid;
+  assign fch_job_fault = fault_pick_verify ? verify_fault : tracker_fault;
+  assign tracker_fault_ready = job_fch_fault_ready && !fault_pick_verify;
+  assign verify_fault_ready = job_fch_fault_ready && fault_pick_verify;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fault_verify_q <= 1'b0;
+    else fault_verify_q <= fault_pick_verify && !job_fch_fault_ready;
+  end
+
   // Header lookup port, misses first
   assign fch_hdr_lookup_valid = miss_lookup_valid || prefetch_lookup_valid;
   assign fch_hdr_lookup_pos   = miss_lookup_valid ? miss_lookup_pos : prefetch_lookup_pos;
@@ -374,11 +436,19 @@ module bdn_fetch
   assign mark_owned = slot_valid_q[mark_slot] && slot_row_q[mark_slot] == mark_pos.row
       && mark_pos.row >= rng_fch_tail_row[mark_pos.plane];
 
+  // A verify read ends long after its tile was decoded, so its mark passes the same row check
+  assign verify_mark_slot = verify_mark_pos.plane ? {2'b10, verify_mark_pos.row[4:0]}
+      : {1'b0, verify_mark_pos.row[5:0]};
+  assign verify_mark_owned = slot_valid_q[verify_mark_slot]
+      && slot_row_q[verify_mark_slot] == verify_mark_pos.row
+      && verify_mark_pos.row >= rng_fch_tail_row[verify_mark_pos.plane];
+
   // Index write port: fill ends, then marks, then the prefetcher
   assign fill_end = tracker_event_fire && tracker_event.last && tracker_event.kind == READ_FILL;
 
   always_comb begin
     mark_pop = '0;
+    verify_mark_ready = 1'b0;
     prefetch_index_ready = 1'b0;
     fch_rng_index_wr_valid = 1'b0;
     fch_rng_index_wr_walk = 1'b0;
@@ -400,6 +470,16 @@ module bdn_fetch
       fch_rng_index_wr_entry = '{
           state: ENTRY_FAULTED,
           cause: mark_cause,
+          sector: '0,
+          header: '0
+      };
+    end else if (verify_mark_valid) begin
+      verify_mark_ready = 1'b1;
+      fch_rng_index_wr_valid = verify_mark_owned;
+      fch_rng_index_wr_pos = verify_mark_pos;
+      fch_rng_index_wr_entry = '{
+          state: ENTRY_FAULTED,
+          cause: verify_mark_cause,
           sector: '0,
           header: '0
       };
@@ -441,6 +521,6 @@ module bdn_fetch
   end
 
   assign fch_job_idle = tracker_idle && prefetch_idle && lookup_idle && dispatch_idle && miss_idle
-      && (mark_count == '0) && !fill_done_valid_q;
+      && (mark_count == '0) && !fill_done_valid_q && verify_idle;
 
 endmodule

@@ -8,11 +8,12 @@ package bdn_fetch_pkg;
   localparam int unsigned QUEUE_W = 5;
   localparam int unsigned LOAD_FIFO_DEPTH = 4;
 
-  typedef enum logic [1:0] {
-    READ_HEADER_ROW  = 2'd0,
-    READ_FILL        = 2'd1,
-    READ_MISS_HEADER = 2'd2,
-    READ_MISS_DATA   = 2'd3
+  typedef enum logic [2:0] {
+    READ_HEADER_ROW  = 3'd0,
+    READ_FILL        = 3'd1,
+    READ_MISS_HEADER = 3'd2,
+    READ_MISS_DATA   = 3'd3,
+    READ_VERIFY      = 3'd4
   } read_kind_e;
 
   // One DRAM read as requested from the tracker pool

@@ -1,6 +1,6 @@
 // DRAM read channel of the fetch engine. Thirty-two trackers carry header
-// rows, prefetch fills and miss reads, each ending exactly once with its last
-// beat or a timeout. Beats and timeouts pass one per cycle through a single
+// rows, prefetch fills, miss reads and verify reads, each ending exactly once
+// with its last beat or a timeout. Beats and timeouts pass one per cycle through a single
 // event register, which feeds the header manager, the ring fill port and the
 // fault queue, and which the other submodules watch for read ends.
 
@@ -21,6 +21,9 @@ module bdn_fetch_tracker
     input  logic          miss_tracker_valid,
     input  read_request_t miss_tracker_request,
     output logic          tracker_miss_ready,
+    input  logic          verify_tracker_valid,
+    input  read_request_t verify_tracker_request,
+    output logic          tracker_verify_ready,
 
     // DRAM read channel
     output logic [  DRAM_ID_W-1:0] m_axi_arid,
@@ -122,9 +125,10 @@ module bdn_fetch_tracker
   fault_record_t fault_push;
   logic stale_q;
 
-  // Request arbitration, misses first
-  assign request_valid = miss_tracker_valid || prefetch_tracker_valid;
-  assign request = miss_tracker_valid ? miss_tracker_request : prefetch_tracker_request;
+  // Request arbitration, misses first, verify reads ahead of prefetch
+  assign request_valid = miss_tracker_valid || verify_tracker_valid || prefetch_tracker_valid;
+  assign request = miss_tracker_valid ? miss_tracker_request
+      : verify_tracker_valid ? verify_tracker_request : prefetch_tracker_request;
   assign tracker_free = ~busy_q & ~quarantine_q;
 
   always_comb begin
@@ -141,7 +145,9 @@ module bdn_fetch_tracker
   assign ar_load = !m_axi_arvalid || m_axi_arready;
   assign request_fire = request_valid && free_found && ar_load;
   assign tracker_miss_ready = free_found && ar_load;
-  assign tracker_prefetch_ready = free_found && ar_load && !miss_tracker_valid;
+  assign tracker_verify_ready = free_found && ar_load && !miss_tracker_valid;
+  assign tracker_prefetch_ready = free_found && ar_load && !miss_tracker_valid
+      && !verify_tracker_valid;
   assign ar_fire = m_axi_arvalid && m_axi_arready;
   assign ar_tracker = m_axi_arid[DRAM_ID_W-1:1];
 
