@@ -40,7 +40,7 @@ mkdir -p "$report/data"
 # One data file per simulation. A run that has a log but left no data file
 # crashed or stopped before its final write, and counts as a failure.
 missing=0
-units=(apt_job ring compressor decompressor fetch wre_hdr)
+units=(apt_job ring compressor decompressor fetch verify wre_hdr)
 for unit in "${units[@]}"; do
   folder=$build/$unit
   found=0

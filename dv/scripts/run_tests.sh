@@ -50,6 +50,7 @@ case $mode in
     run_one unit_ring bash dv/unit/ring/run.sh
     run_one unit_aperture bash dv/unit/aperture/run.sh
     run_one unit_fetch bash dv/unit/fetch/run.sh
+    run_one unit_verify bash dv/unit/verify/run.sh
     run_one unit_write_engine bash dv/unit/write_engine/run.sh
     while read -r test seed; do
       [[ -z $test || $test == \#* ]] && continue

@@ -67,10 +67,18 @@ module bdn_fetch_verify
   logic queue_pop;
   logic [VERIFY_COUNT_W-1:0] queue_count;
 
-  assign push_valid = |dcp_fch_verify_valid;
+  logic running_q;
+
+  // Ready rises a cycle after reset, so no request is taken while in reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) running_q <= 1'b0;
+    else running_q <= 1'b1;
+  end
+
+  assign push_valid = running_q && |dcp_fch_verify_valid;
   assign push_pick = dcp_fch_verify_valid[1] && (!dcp_fch_verify_valid[0] || turn_q);
-  assign fch_dcp_verify_ready[0] = push_ready && !push_pick;
-  assign fch_dcp_verify_ready[1] = push_ready && push_pick;
+  assign fch_dcp_verify_ready[0] = running_q && push_ready && !push_pick;
+  assign fch_dcp_verify_ready[1] = running_q && push_ready && push_pick;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) turn_q <= 1'b0;
