@@ -160,11 +160,21 @@ document.
 A fault found on a ring tile also marks its index entry, so later reads
 conceal it at once. The mark carries the tile's full row, and the fetch engine
 drops it when the row slot holds another row by then, because the window may
-have moved on while the tile was decoding. A record that disagrees with its header is to be read once more from its slot
-with the sector count that its prefix implies, and the CRC over that read
-decides between a header fault (the read passes) and a length fault (it
-fails). That verify read is not built yet. Its mark will follow the same rule,
-because it ends 100 to 250 cycles later, when the slot may hold a new row.
+have moved on while the tile was decoding.
+
+A record that disagrees with its header is read once more from its slot with
+the sector count that its prefix implies, and the CRC over that read decides
+between a header fault (the read passes) and a length fault (it fails). The
+decompressor conceals and marks the tile at once, logs nothing itself and
+hands a verify request to the fetch engine. There the verify unit
+(``bdn_fetch_verify``) queues up to four requests from both decompressors,
+holds a decompressor off when the queue is full, and keeps one verify read
+open at a time through the tracker pool. It then logs the cause and marks the
+tile again with it. That mark follows the same rule as the others, because
+the read ends 100 to 250 cycles after the decode, when the slot may hold a new
+row. The fetch engine is not idle while a verify request or read is pending,
+so a job does not complete and an abort does not end before every verify
+record is out.
 
 Trackers and generations
 ------------------------

@@ -67,10 +67,12 @@ First review
      - A header with two flipped bits passes parity and looks like a record
        whose length field is corrupt, so the wrong cause is logged.
      - Medium
-     - A record that disagrees with its header is to be read once more with
-       the sector count its prefix implies, and the CRC over that read decides
-       the cause. Not built yet (known issue).
-     - None yet. The model's ``logged_cause`` gives the expected cause.
+     - A record that disagrees with its header is read once more with the
+       sector count its prefix implies, and the CRC over that read decides
+       the cause.
+     - Decompressor bench ``faults8`` and ``faults10`` (the verify request),
+       verify bench (the cause). No top-level test yet, and the model's
+       ``logged_cause`` gives its expected cause.
    * - R7
      - A read that starts late in a tile cannot return its first beat within
        24 cycles.
@@ -148,9 +150,10 @@ Second review
        a new row, so the fault mark lands on a good tile.
      - Medium
      - A fault mark carries the full tile row and is dropped when the slot no
-       longer holds that row. The marks of the decompressors already follow
-       this rule. The verify read itself is not built.
-     - Planned test in the verification document
+       longer holds that row. The marks of the decompressors and of the
+       verify reads follow this rule.
+     - Fetch bench ``verify_s17`` and ``ring_verify_s18``. The top-level test
+       is planned in the verification document.
    * - S4
      - Tiles of a rejected burst that were complete reach the compressor, and
        their valid headers land in DRAM after the invalid ones.

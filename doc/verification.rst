@@ -24,7 +24,9 @@ arrival. It reports the one-point delay variation of tile arrivals as that
 reference defines it (section 2.3.2.1).
 
 The compressor and the decompressor have testbenches of their own, driven by
-vector files from the model. The other units have smoke benches that were
+vector files from the model. The verify read unit has a small testbench of its
+own (``dv/unit/verify``) with the tracker pool and a DRAM model, and it
+computes the expected CRC one bit at a time as the format document gives it. The other units have smoke benches that were
 written with their RTL. They catch local faults early, but their expected
 values come from models in the bench, so the top-level tests are what stands
 for those units.
@@ -67,14 +69,19 @@ Unit runs are listed by their benches' ``run.sh`` scripts in ``dv/unit``.
 Cases planned and not yet built
 -------------------------------
 
-The following cases have a rule in the documents but no test yet, because the
-feature behind them is not built:
+The following cases have a rule in the documents but no test yet, mostly
+because the feature behind them is not built:
 
-* The verify read of a record that disagrees with its header (the header or
-  record cause decided by the CRC over a second read). Its fault mark must carry
-  the full tile row and be dropped when the row slot holds another row by the
-  time the read ends. The planned test runs a 32-row chroma window, starts a
-  verify read at row 0 and advances the window to row 32 before it ends.
+* Top-level tests of the verify read. It is built, but so far only the unit
+  benches cover it: the verify request at the decompressor's ports, the causes
+  of a pass, a CRC failure, an error response, a timeout and an abort, and a
+  verify read that ends after its row has retired (fetch bench runs
+  ``verify_s17`` and ``ring_verify_s18``). The planned tests flip two header
+  bits in the sector and mode fields, and prefix length bits, and check the
+  logged cause. The mark of a verify read must carry the full tile row and be
+  dropped when the row slot holds another row by the time the read ends. That
+  test runs a 32-row chroma window, starts a verify read at row 0 and advances
+  the window to row 32 before it ends.
 * The fault campaign of 5,000 injected faults and the detection measurement of
   random corruptions of four or more bits.
 * Abort with 32 reads outstanding and a write retry pending, and an abort

@@ -301,11 +301,10 @@ module bdn_decompressor
     end
   end
 
+  // Prefix on its own, for the verify request
   always_ff @(posedge clk) begin
-    if (crc_valid_s1 && crc_first_s1) begin
-      slot_prefix_zero_q[crc_slot_s1]  <= prefix_zero;
-      slot_prefix_range_q[crc_slot_s1] <= prefix_range;
-    end
+    if (crc_valid_s1 && crc_first_s1) slot_prefix_zero_q[crc_slot_s1] <= prefix_zero;
+    if (crc_valid_s1 && crc_first_s1) slot_prefix_range_q[crc_slot_s1] <= prefix_range;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -15,8 +15,8 @@ python3 "$root/dv/model/vectors.py" --out "$build/directed8.vec" --source direct
 python3 "$root/dv/model/vectors.py" --out "$build/directed10.vec" --source directed --depth 10 --seed 4 > /dev/null
 python3 "$root/dv/model/vectors.py" --out "$build/lavfi8.vec" --source ffmpeg --depth 8 --tiles 300 --seed 5 > /dev/null
 python3 "$root/dv/model/vectors.py" --out "$build/lavfi10.vec" --source ffmpeg --depth 10 --tiles 300 --seed 6 > /dev/null
-python3 "$here/faults.py" --out "$build/faults8.vec" --depth 8 --seed 21
-python3 "$here/faults.py" --out "$build/faults10.vec" --depth 10 --seed 22
+python3 "$here/faults.py" --out "$build/faults8.vec" --depth 8 --seed 21 --directed
+python3 "$here/faults.py" --out "$build/faults10.vec" --depth 10 --seed 22 --directed
 
 # Build
 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \

@@ -25,54 +25,61 @@ module tb_decompressor;
     int                ecc_word;
     fault_cause_e      cause;
     int                outcome;
+    int                verify_sectors;
   } tile_case_t;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   always #1 clk = !clk;
 
-  job_desc_t     job_desc;
-  logic          fch_dcp_valid;
-  dispatch_t     fch_dcp_dispatch;
-  logic          dcp_fch_ready;
-  logic          rng_dcp_word_valid;
-  load_word_t    rng_dcp_word;
-  logic          fch_dcp_word_valid;
-  load_word_t    fch_dcp_word;
-  logic          dcp_fch_load_done;
-  logic          dcp_fch_mark_valid;
-  tile_pos_t     dcp_fch_mark_pos;
-  fault_cause_e  dcp_fch_mark_cause;
-  logic          dcp_job_fault_valid;
-  fault_record_t dcp_job_fault;
-  logic          job_dcp_fault_ready;
-  logic          dcp_apt_valid;
-  read_beat_t    dcp_apt_beat;
-  logic          apt_dcp_ready;
-  logic          dcp_job_idle;
+  job_desc_t       job_desc;
+  logic            fch_dcp_valid;
+  dispatch_t       fch_dcp_dispatch;
+  logic            dcp_fch_ready;
+  logic            rng_dcp_word_valid;
+  load_word_t      rng_dcp_word;
+  logic            fch_dcp_word_valid;
+  load_word_t      fch_dcp_word;
+  logic            dcp_fch_load_done;
+  logic            dcp_fch_mark_valid;
+  tile_pos_t       dcp_fch_mark_pos;
+  fault_cause_e    dcp_fch_mark_cause;
+  logic            dcp_fch_verify_valid;
+  verify_request_t dcp_fch_verify;
+  logic            fch_dcp_verify_ready;
+  logic            dcp_job_fault_valid;
+  fault_record_t   dcp_job_fault;
+  logic            job_dcp_fault_ready;
+  logic            dcp_apt_valid;
+  read_beat_t      dcp_apt_beat;
+  logic            apt_dcp_ready;
+  logic            dcp_job_idle;
 
   bdn_decompressor dut (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .job_desc           (job_desc),
-      .fch_dcp_valid      (fch_dcp_valid),
-      .fch_dcp_dispatch   (fch_dcp_dispatch),
-      .dcp_fch_ready      (dcp_fch_ready),
-      .rng_dcp_word_valid (rng_dcp_word_valid),
-      .rng_dcp_word       (rng_dcp_word),
-      .fch_dcp_word_valid (fch_dcp_word_valid),
-      .fch_dcp_word       (fch_dcp_word),
-      .dcp_fch_load_done  (dcp_fch_load_done),
-      .dcp_fch_mark_valid (dcp_fch_mark_valid),
-      .dcp_fch_mark_pos   (dcp_fch_mark_pos),
-      .dcp_fch_mark_cause (dcp_fch_mark_cause),
-      .dcp_job_fault_valid(dcp_job_fault_valid),
-      .dcp_job_fault      (dcp_job_fault),
-      .job_dcp_fault_ready(job_dcp_fault_ready),
-      .dcp_apt_valid      (dcp_apt_valid),
-      .dcp_apt_beat       (dcp_apt_beat),
-      .apt_dcp_ready      (apt_dcp_ready),
-      .dcp_job_idle       (dcp_job_idle)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .job_desc            (job_desc),
+      .fch_dcp_valid       (fch_dcp_valid),
+      .fch_dcp_dispatch    (fch_dcp_dispatch),
+      .dcp_fch_ready       (dcp_fch_ready),
+      .rng_dcp_word_valid  (rng_dcp_word_valid),
+      .rng_dcp_word        (rng_dcp_word),
+      .fch_dcp_word_valid  (fch_dcp_word_valid),
+      .fch_dcp_word        (fch_dcp_word),
+      .dcp_fch_load_done   (dcp_fch_load_done),
+      .dcp_fch_mark_valid  (dcp_fch_mark_valid),
+      .dcp_fch_mark_pos    (dcp_fch_mark_pos),
+      .dcp_fch_mark_cause  (dcp_fch_mark_cause),
+      .dcp_fch_verify_valid(dcp_fch_verify_valid),
+      .dcp_fch_verify      (dcp_fch_verify),
+      .fch_dcp_verify_ready(fch_dcp_verify_ready),
+      .dcp_job_fault_valid (dcp_job_fault_valid),
+      .dcp_job_fault       (dcp_job_fault),
+      .job_dcp_fault_ready (job_dcp_fault_ready),
+      .dcp_apt_valid       (dcp_apt_valid),
+      .dcp_apt_beat        (dcp_apt_beat),
+      .apt_dcp_ready       (apt_dcp_ready),
+      .dcp_job_idle        (dcp_job_idle)
   );
 
   // Settings
@@ -88,6 +95,8 @@ module tb_decompressor;
   tile_case_t expected[$];
   tile_case_t faults_expected[$];
   tile_case_t marks_expected[$];
+  tile_case_t verifies_expected[$];
+  int verifies_checked = 0;
 
   int errors = 0;
   int beats_checked = 0;
@@ -151,7 +160,7 @@ module tb_decompressor;
         c.slverr = slverr[0];
       end else if (tag == "X") begin
         int cause;
-        void'($fscanf(fd, "%d %d", cause, c.outcome));
+        void'($fscanf(fd, "%d %d %d", cause, c.outcome, c.verify_sectors));
         c.cause = fault_cause_e'(cause);
       end else if (tag == "H") begin
         void'($fscanf(fd, "%h %d %d", c.header, c.mode, c.sectors));
@@ -217,6 +226,7 @@ module tb_decompressor;
     dispatch_cycle.delete();
     faults_expected.delete();
     marks_expected.delete();
+    verifies_expected.delete();
     beat_index = 0;
     in_conceal = 1'b0;
     first_seen = 1'b0;
@@ -300,7 +310,8 @@ module tb_decompressor;
       dispatch_cycle.push_back(cycle);
       if (first_dispatch_cycle < 0) first_dispatch_cycle = cycle;
       if (c.cause != CAUSE_NONE) begin
-        faults_expected.push_back(c);
+        if (c.verify_sectors != 0) verifies_expected.push_back(c);
+        else faults_expected.push_back(c);
         if (c.source == SOURCE_RING) marks_expected.push_back(c);
       end
       fch_dcp_valid = 1'b0;
@@ -421,6 +432,25 @@ module tb_decompressor;
         marks_expected.delete(i);
       end
     end
+    if (rst_n && dcp_fch_verify_valid && fch_dcp_verify_ready) begin
+      int i;
+      i = -1;
+      foreach (verifies_expected[j]) begin
+        if (i < 0 && int'(dcp_fch_verify.sectors) == verifies_expected[j].verify_sectors &&
+            dcp_fch_verify.pos == {verifies_expected[j].plane[0], ROW_W'(verifies_expected[j].row),
+                                   COL_W'(verifies_expected[j].col)}) begin
+          i = j;
+        end
+      end
+      if (i < 0) begin
+        $display("ERROR: unexpected verify request %h, %0d sectors", dcp_fch_verify.pos,
+                 dcp_fch_verify.sectors);
+        errors++;
+      end else begin
+        verifies_expected.delete(i);
+        verifies_checked++;
+      end
+    end
     if (rst_n && dcp_fch_load_done) load_done_count++;
   end
 
@@ -428,6 +458,7 @@ module tb_decompressor;
   always @(negedge clk) begin
     apt_dcp_ready <= (run_mode != "random") || chance(ready_percent);
     job_dcp_fault_ready <= (run_mode != "random") || chance(fault_ready_percent);
+    fch_dcp_verify_ready <= (run_mode != "random") || chance(fault_ready_percent);
   end
 
   initial begin
@@ -465,7 +496,8 @@ module tb_decompressor;
     fork
       begin
         drive_all();
-        while (expected.size() != 0 || faults_expected.size() != 0) @(posedge clk);
+        while (expected.size() != 0 || faults_expected.size() != 0 || verifies_expected.size() != 0)
+        @(posedge clk);
         repeat (20) @(posedge clk);
       end
       begin
@@ -481,9 +513,10 @@ module tb_decompressor;
       $display("ERROR: not idle at the end");
       errors++;
     end
-    if (faults_expected.size() != 0 || marks_expected.size() != 0) begin
-      $display("ERROR: %0d fault records and %0d marks missing", faults_expected.size(),
-               marks_expected.size());
+    if (faults_expected.size() != 0 || marks_expected.size() != 0 || verifies_expected.size() != 0)
+        begin
+      $display("ERROR: %0d fault records, %0d marks and %0d verify requests missing",
+               faults_expected.size(), marks_expected.size(), verifies_expected.size());
       errors++;
     end
     if (load_done_count != loads_expected) begin
@@ -496,8 +529,9 @@ module tb_decompressor;
       errors++;
     end
 
-    $display("%s: %0d tiles, %0d beats checked, %0d resets dropping %0d tiles", vector_path,
-             tiles_checked, beats_checked, resets_done, tiles_dropped);
+    $display(
+        "%s: %0d tiles, %0d beats checked, %0d verify requests, %0d resets dropping %0d tiles",
+        vector_path, tiles_checked, beats_checked, verifies_checked, resets_done, tiles_dropped);
     if (run_mode == "throughput" && tiles_checked > 0) begin
       $display(
           "throughput: %0.2f samples per clock over %0d tiles",

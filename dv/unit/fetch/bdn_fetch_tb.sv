@@ -110,6 +110,9 @@ module bdn_fetch_tb;
   logic [DECOMPRESSORS-1:0] dcp_fch_mark_valid;
   tile_pos_t [DECOMPRESSORS-1:0] dcp_fch_mark_pos;
   fault_cause_e [DECOMPRESSORS-1:0] dcp_fch_mark_cause;
+  logic [DECOMPRESSORS-1:0] dcp_fch_verify_valid;
+  verify_request_t [DECOMPRESSORS-1:0] dcp_fch_verify;
+  logic [DECOMPRESSORS-1:0] fch_dcp_verify_ready;
   logic [DRAM_ID_W-1:0] m_axi_arid;
   logic [DRAM_ADDR_W-1:0] m_axi_araddr;
   logic [7:0] m_axi_arlen;
@@ -184,6 +187,9 @@ module bdn_fetch_tb;
       .dcp_fch_mark_valid     (dcp_fch_mark_valid),
       .dcp_fch_mark_pos       (dcp_fch_mark_pos),
       .dcp_fch_mark_cause     (dcp_fch_mark_cause),
+      .dcp_fch_verify_valid   (dcp_fch_verify_valid),
+      .dcp_fch_verify         (dcp_fch_verify),
+      .fch_dcp_verify_ready   (fch_dcp_verify_ready),
       .m_axi_arid             (m_axi_arid),
       .m_axi_araddr           (m_axi_araddr),
       .m_axi_arlen            (m_axi_arlen),
@@ -1076,6 +1082,122 @@ module bdn_fetch_tb;
     job_fch_fault_ready <= chance(50);
   end
 
+  // Verify reads. With +verify the decompressor side asks for verify reads of
+  // three luma row 4 tiles as they are dispatched, and of four chroma row 0
+  // tiles once that row has retired. A verify read that ends after its row
+  // has retired must not mark the index, because the row slot may hold
+  // another row by then.
+  bit verify_mode;
+  tile_pos_t verify_queue[2][$];
+  tile_pos_t verify_sent[$];
+  tile_pos_t verify_retired[$];
+  bit verify_retired_queued = 1'b0;
+  int verify_live_count = 0;
+  int verify_marks = 0;
+
+  initial verify_mode = $test$plusargs("verify");
+
+  function automatic bit verify_tile(tile_pos_t pos);
+    if (!verify_mode) return 1'b0;
+    return (pos.plane == 0 && pos.row == 4 && pos.col < 3) || (pos.plane == 1 && pos.row == 0
+        && pos.col < 4);
+  endfunction
+
+  function automatic logic [SECTORS_W-1:0] verify_sectors(tile_pos_t pos);
+    return make_header(pos.plane, pos.row, pos.col).sectors;
+  endfunction
+
+  // The tile format CRC, one bit at a time, over the words the bench serves
+  function automatic fault_cause_e verify_cause(tile_pos_t pos);
+    logic [15:0] crc;
+    logic [WORD_W-1:0] word;
+    logic b;
+    crc = 16'hffff ^ {pos.plane, pos.row, pos.col} ^ {REF_TAG, 8'h00};
+    for (int w = 0; w < 2 * int'(verify_sectors(pos)); w++) begin
+      word = record_word(pos.plane, pos.row, pos.col, w);
+      for (int i = 0; i < WORD_W; i++) begin
+        b   = (w == 0 && i >= 48 && i < 64) ? 1'b0 : word[i];
+        crc = (crc[15] ^ b) ? ({crc[14:0], 1'b0} ^ 16'h1021) : {crc[14:0], 1'b0};
+      end
+    end
+    word = record_word(pos.plane, pos.row, pos.col, 0);
+    return (crc == word[63:48]) ? CAUSE_HEADER : CAUSE_LENGTH;
+  endfunction
+
+  function automatic bit retired_verify(tile_pos_t pos);
+    foreach (verify_retired[i]) if (verify_retired[i] == pos) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dcp_fch_verify_valid <= '0;
+    end else begin
+      for (int d = 0; d < 2; d++) begin
+        if (dcp_fch_verify_valid[d] && fch_dcp_verify_ready[d]) begin
+          verify_sent.push_back(dcp_fch_verify[d].pos);
+          if (d == 1) verify_retired.push_back(dcp_fch_verify[d].pos);
+          dcp_fch_verify_valid[d] <= 1'b0;
+        end else if (!dcp_fch_verify_valid[d] && verify_queue[d].size() != 0 && chance(50)) begin
+          dcp_fch_verify_valid[d] <= 1'b1;
+          dcp_fch_verify[d] <= '{
+              pos: verify_queue[d][0],
+              sectors: verify_sectors(verify_queue[d][0])
+          };
+          void'(verify_queue[d].pop_front());
+        end
+      end
+      if (verify_mode) begin
+        for (int d = 0; d < 2; d++) begin
+          if (fch_dcp_valid[d] && dcp_fch_ready[d] && !fch_dcp_dispatch[d].shared
+              && fch_dcp_dispatch[d].source != SOURCE_CONCEAL && fch_dcp_dispatch[d].pos.plane == 0
+              && verify_tile(
+                  fch_dcp_dispatch[d].pos
+              ) && verify_live_count < 3) begin
+            verify_queue[0].push_back(fch_dcp_dispatch[d].pos);
+            verify_live_count++;
+          end
+        end
+        if (!verify_retired_queued && rng_fch_tail_row[1] != '0) begin
+          for (int c = 0; c < 4; c++)
+          verify_queue[1].push_back('{plane: 1'b1, row: '0, col: COL_W'(c)});
+          verify_retired_queued = 1'b1;
+        end
+      end
+      if (fch_rng_index_wr_valid && !fch_rng_index_wr_walk
+          && fch_rng_index_wr_entry.state == ENTRY_FAULTED && verify_tile(
+              fch_rng_index_wr_pos
+          )) begin
+        verify_marks++;
+        if (retired_verify(fch_rng_index_wr_pos)) begin
+          fail($sformatf("verify mark of retired tile 1/0/%0d", fch_rng_index_wr_pos.col));
+        end
+      end
+    end
+  end
+
+  task automatic check_verify_reads();
+    if (!verify_mode) return;
+    if (!verify_retired_queued) fail("chroma row 0 never retired");
+    if (verify_queue[0].size() != 0 || verify_queue[1].size() != 0 || dcp_fch_verify_valid != '0)
+      fail("verify requests left unsent");
+    foreach (verify_sent[i]) begin
+      int found;
+      found = 0;
+      foreach (faults[j]) begin
+        if (faults[j].pos == verify_sent[i]) begin
+          found++;
+          if (faults[j].cause != verify_cause(verify_sent[i]) || faults[j].tag != REF_TAG)
+            fail($sformatf("verify record %p", faults[j]));
+        end
+      end
+      if (found != 1) fail($sformatf("%0d records for verify request %0d", found, i));
+    end
+    $display("verify: %0d requests, %0d of them after retirement, %0d index marks",
+             verify_sent.size(), verify_retired.size(), verify_marks);
+    if (verify_sent.size() != 7) fail("not every verify request was sent");
+  endtask
+
   // Abort
   initial begin
     wait (rst_n);
@@ -1121,6 +1243,7 @@ module bdn_fetch_tb;
         marked++;
         continue;
       end
+      if (verify_tile(dispatch.pos) && dispatch.source == SOURCE_CONCEAL) continue;
       if (dispatch.pos != requests[i%request_count]) begin
         fail($sformatf("dispatch %0d out of order", i));
       end else if (!dispatch.shared) begin
@@ -1143,8 +1266,10 @@ module bdn_fetch_tb;
         end
       end
     end
+    check_verify_reads();
     foreach (faults[i]) begin
       fault_cause_e cause;
+      if (verify_tile(faults[i].pos)) continue;
       cause = expected_cause(faults[i].pos.plane, faults[i].pos.row, faults[i].pos.col);
       if (faults[i].cause != cause || faults[i].tag != REF_TAG) begin
         fail($sformatf(

@@ -30,6 +30,7 @@ verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   rtl/units/bdn_fetch_lookup.sv \
   rtl/units/bdn_fetch_dispatch.sv \
   rtl/units/bdn_fetch_miss.sv \
+  rtl/units/bdn_fetch_verify.sv \
   rtl/units/bdn_fetch.sv \
   rtl/check/bdn_fetch_check.sv \
   dv/unit/fetch/bdn_fetch_tb.sv \
@@ -43,7 +44,7 @@ run() {
   shift
   if "$sim" "$@" ${VERILATOR_COVERAGE_FLAGS:+"+verilator+coverage+file+$build/$name.coverage.dat"} \
     >"$build/$name.log" 2>&1 && grep -q '^PASS' "$build/$name.log"; then
-    echo "pass  $name: $(grep -E '^(dispatches|abort)' "$build/$name.log" | tr '\n' ' ')"
+    echo "pass  $name: $(grep -E '^(dispatches|abort|verify)' "$build/$name.log" | tr '\n' ' ')"
   else
     echo "FAIL  $name (see $build/$name.log)"
     failed=1
@@ -74,5 +75,8 @@ run ring_skip_s13 +seed=13 +rate=5 +luma_sectors=1024 +skip +real_ring
 run ring_jobs_s14 +seed=14 +rate=20 +jobs=2 +skip +real_ring
 run ring_abort_s15 +seed=15 +rate=30 +abort_at=1500 +real_ring
 run ring_lost_s16 +seed=16 +rate=20 +lost +real_ring
+# Verify reads, some of them for a row that has retired before they are sent
+run verify_s17 +seed=17 +rate=20 +verify
+run ring_verify_s18 +seed=18 +rate=20 +verify +real_ring
 
 exit $failed

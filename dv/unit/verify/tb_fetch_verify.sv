@@ -174,8 +174,7 @@ module tb_fetch_verify;
 
   // CRC of the tile format, one bit at a time from record bit 0
   function automatic logic [15:0] record_crc(input tile_pos_t pos, input logic [7:0] tag,
-                                             input logic [DRAM_ADDR_W-1:0] base,
-                                             input int words);
+                                             input logic [DRAM_ADDR_W-1:0] base, input int words);
     logic [15:0] c;
     logic b;
     c = 16'hffff ^ {pos.plane, pos.row, pos.col} ^ {tag, 8'h00};
@@ -194,7 +193,7 @@ module tb_fetch_verify;
     logic [DRAM_ADDR_W-1:0] base;
     logic [15:0] crc;
     int words;
-    base = slot_address(c.request.pos);
+    base  = slot_address(c.request.pos);
     words = 2 * int'(c.request.sectors);
     for (int w = 0; w < 16; w++) begin
       dram[base+16*w] = {$urandom, $urandom, $urandom, $urandom};
@@ -240,7 +239,8 @@ module tb_fetch_verify;
       if (b.outcome == READ_LATE) b.due = cycle + longint'(job_desc.read_timeout) + 40;
       reads_issued++;
       read_addresses.push_back(araddr);
-      if (arsize != AXI_SIZE_16 || arburst != AXI_BURST_INCR) fail("verify read is not INCR of 16 bytes");
+      if (arsize != AXI_SIZE_16 || arburst != AXI_BURST_INCR)
+        fail("verify read is not INCR of 16 bytes");
       if (b.outcome != READ_DROP) bursts.push_back(b);
     end
   end
@@ -270,7 +270,7 @@ module tb_fetch_verify;
         active = bursts[pick];
         bursts.delete(pick);
         active_valid = 1'b1;
-        active_beat = 0;
+        active_beat  = 0;
       end
     end
     rvalid <= active_valid;
@@ -338,7 +338,8 @@ module tb_fetch_verify;
         fail($sformatf("unexpected mark %p", verify_mark_pos));
       end else begin
         if (verify_mark_cause != expected_marks[i].cause) begin
-          fail($sformatf("mark cause %0d, expected %0d", verify_mark_cause, expected_marks[i].cause));
+          fail($sformatf("mark cause %0d, expected %0d", verify_mark_cause, expected_marks[i].cause
+               ));
         end
         expected_marks.delete(i);
       end
@@ -374,8 +375,8 @@ module tb_fetch_verify;
     do begin
       @(posedge clk);
       waited++;
-    end while ((feed[0].size() != 0 || feed[1].size() != 0 || !verify_idle || !tracker_idle
-                || expected_faults.size() != 0 || expected_marks.size() != 0) && waited < limit);
+    end while ((feed[0].size() != 0 || feed[1].size() != 0 || !verify_idle || !tracker_idle ||
+                expected_faults.size() != 0 || expected_marks.size() != 0) && waited < limit);
     if (waited >= limit) fail("unit did not go idle");
   endtask
 
@@ -383,7 +384,8 @@ module tb_fetch_verify;
     foreach (cases[i]) begin
       int seen;
       seen = 0;
-      foreach (read_addresses[j]) if (read_addresses[j] == slot_address(cases[i].request.pos)) seen++;
+      foreach (read_addresses[j])
+      if (read_addresses[j] == slot_address(cases[i].request.pos)) seen++;
       if (cases[i].aborted && seen != 0) fail($sformatf("aborted request %0d was read", i));
       if (!cases[i].aborted && seen != 1) fail($sformatf("request %0d read %0d times", i, seen));
     end
