@@ -26,10 +26,10 @@ reference defines it (section 2.3.2.1).
 The compressor and the decompressor have testbenches of their own, driven by
 vector files from the model. The verify read unit has a small testbench of its
 own (``dv/unit/verify``) with the tracker pool and a DRAM model, and it
-computes the expected CRC one bit at a time as the format document gives it. The other units have smoke benches that were
-written with their RTL. They catch local faults early, but their expected
-values come from models in the bench, so the top-level tests are what stands
-for those units.
+computes the expected CRC one bit at a time as the format document gives it.
+The other units have smoke benches that were written with their RTL. They catch
+local faults early, but their expected values come from models in the bench, so
+the top-level tests are what stands for those units.
 
 Every handshake, FIFO and invariant that the designers named has a concurrent
 assertion in a bound checker module in ``rtl/check``, and the testbench binds

@@ -7,25 +7,28 @@
 module bdn_decompressor_check
   import bdn_pkg::*;
 (
-    input logic          clk,
-    input logic          rst_n,
-    input job_desc_t     job_desc,
-    input logic          fch_dcp_valid,
-    input dispatch_t     fch_dcp_dispatch,
-    input logic          dcp_fch_ready,
-    input logic          rng_dcp_word_valid,
-    input load_word_t    rng_dcp_word,
-    input logic          fch_dcp_word_valid,
-    input load_word_t    fch_dcp_word,
-    input logic          dcp_fch_load_done,
-    input logic          dcp_fch_mark_valid,
-    input logic          dcp_job_fault_valid,
-    input fault_record_t dcp_job_fault,
-    input logic          job_dcp_fault_ready,
-    input logic          dcp_apt_valid,
-    input read_beat_t    dcp_apt_beat,
-    input logic          apt_dcp_ready,
-    input logic          dcp_job_idle
+    input logic            clk,
+    input logic            rst_n,
+    input job_desc_t       job_desc,
+    input logic            fch_dcp_valid,
+    input dispatch_t       fch_dcp_dispatch,
+    input logic            dcp_fch_ready,
+    input logic            rng_dcp_word_valid,
+    input load_word_t      rng_dcp_word,
+    input logic            fch_dcp_word_valid,
+    input load_word_t      fch_dcp_word,
+    input logic            dcp_fch_load_done,
+    input logic            dcp_fch_mark_valid,
+    input logic            dcp_fch_verify_valid,
+    input verify_request_t dcp_fch_verify,
+    input logic            fch_dcp_verify_ready,
+    input logic            dcp_job_fault_valid,
+    input fault_record_t   dcp_job_fault,
+    input logic            job_dcp_fault_ready,
+    input logic            dcp_apt_valid,
+    input read_beat_t      dcp_apt_beat,
+    input logic            apt_dcp_ready,
+    input logic            dcp_job_idle
 );
 
   // A reset that is already low at time zero gives the simulator no edge to
@@ -81,6 +84,17 @@ module bdn_decompressor_check
       fch_dcp_dispatch
   ));
 
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dcp_fch_verify_valid && !fch_dcp_verify_ready |=> dcp_fch_verify_valid && $stable(
+      dcp_fch_verify
+  ))
+  else $error("verify request dropped or changed before it was taken");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dcp_fch_verify_valid |-> dcp_fch_verify.sectors >= SECTORS_W'(1) &&
+      dcp_fch_verify.sectors <= SECTORS_W'(MAX_SECTORS))
+  else $error("verify request of %0d sectors", dcp_fch_verify.sectors);
+
   // Beat count per tile
   assert property (@(posedge clk) disable iff (!rst_n)
       dcp_apt_valid && apt_dcp_ready |-> dcp_apt_beat.last == (beat_count_q == tile_beats - 1'b1))
@@ -112,12 +126,14 @@ module bdn_decompressor_check
   else $error("malformed fault record");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      dcp_job_idle |-> !dcp_apt_valid && !dcp_job_fault_valid && !dcp_fch_mark_valid && loads_open_q == '0)
+      dcp_job_idle |-> !dcp_apt_valid && !dcp_job_fault_valid && !dcp_fch_mark_valid &&
+      !dcp_fch_verify_valid && loads_open_q == '0)
   else $error("idle with work outstanding");
 
   // Reset
   assert property (@(posedge clk)
-      !rst_n && reset_held_q |-> !dcp_fch_ready && !dcp_apt_valid && !dcp_job_fault_valid && !dcp_fch_mark_valid)
+      !rst_n && reset_held_q |-> !dcp_fch_ready && !dcp_apt_valid && !dcp_job_fault_valid && !dcp_fch_mark_valid
+      && !dcp_fch_verify_valid)
   else $error("valid output during reset");
 
 endmodule
