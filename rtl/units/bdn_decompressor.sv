@@ -523,6 +523,8 @@ module bdn_decompressor
   logic report_slot;
   logic mark_slot;
   logic verify_slot;
+  logic verify_wait_q;
+  logic verify_slot_q;
 
   always_comb begin
     fault_raise = '0;
@@ -540,7 +542,20 @@ module bdn_decompressor
 
   assign report_slot = slot_report_q[report_order_q] ? report_order_q : !report_order_q;
   assign mark_slot   = slot_mark_q[0] ? 1'b0 : 1'b1;
-  assign verify_slot = slot_verify_q[0] ? 1'b0 : 1'b1;
+
+  // A verify request waiting for ready keeps the port, even when the other
+  // slot raises one meanwhile
+  assign verify_slot = verify_wait_q ? verify_slot_q : !slot_verify_q[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      verify_wait_q <= 1'b0;
+      verify_slot_q <= 1'b0;
+    end else begin
+      verify_wait_q <= dcp_fch_verify_valid && !fch_dcp_verify_ready;
+      verify_slot_q <= verify_slot;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
