@@ -67,11 +67,12 @@ First review
      - A header with two flipped bits passes parity and looks like a record
        whose length field is corrupt, so the wrong cause is logged.
      - Medium
-     - A record that disagrees with its header is to be read once more with
-       the sector count its prefix implies, and the CRC over that read decides
-       the cause. Not built yet (known issue).
-     - ``verify_read`` and ``verify_window``, expected causes from the model's
-       ``logged_cause`` (both fail until the verify read is built)
+     - A record that disagrees with its header is read once more with the
+       sector count its prefix implies, and the CRC over that read decides
+       the cause.
+     - ``verify_read`` and ``verify_window`` (top level, expected causes from
+       the model's ``logged_cause``), decompressor bench ``faults8`` and
+       ``faults10`` (the verify request), verify bench (the cause)
    * - R7
      - A read that starts late in a tile cannot return its first beat within
        24 cycles.
@@ -149,9 +150,10 @@ Second review
        a new row, so the fault mark lands on a good tile.
      - Medium
      - A fault mark carries the full tile row and is dropped when the slot no
-       longer holds that row. The marks of the decompressors already follow
-       this rule. The verify read itself is not built.
-     - Planned test in the verification document
+       longer holds that row. The marks of the decompressors and of the
+       verify reads follow this rule.
+     - Fetch bench ``verify_s17`` and ``ring_verify_s18``. The top-level test
+       is planned in the verification document.
    * - S4
      - Tiles of a rejected burst that were complete reach the compressor, and
        their valid headers land in DRAM after the invalid ones.

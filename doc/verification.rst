@@ -24,15 +24,17 @@ arrival. It reports the one-point delay variation of tile arrivals as that
 reference defines it (section 2.3.2.1).
 
 The compressor and the decompressor have testbenches of their own, driven by
-vector files from the model. The other units have smoke benches that were
-written with their RTL. They catch local faults early, but their expected
-values come from models in the bench, so the top-level tests are what stands
-for those units. The per-cause fault counters and the once-per-tile fault
-filter are the exception for now, because the top-level testbench does not
-read them yet. They are checked only in the aperture and job control bench,
-against a model of the filter and of the counters that the bench keeps
-itself. The bandwidth and tile counters are read at every job end of the
-top-level tests and checked as described below.
+vector files from the model. The verify read unit has a small testbench of its
+own (``dv/unit/verify``) with the tracker pool and a DRAM model, and it
+computes the expected CRC one bit at a time as the format document gives it.
+The other units have smoke benches that were written with their RTL. They catch
+local faults early, but their expected values come from models in the bench, so
+the top-level tests are what stands for those units. The once-per-tile fault
+filter is checked at the top level through the fault log and ``FAULT_COUNT``
+(``fault_backlog``, ``counters`` and the campaign), and in the aperture and job
+control bench against a model of the filter that the bench keeps itself. The
+bandwidth and tile counters are read at every job end of the top-level tests
+and checked as described below.
 
 Every handshake, FIFO and invariant that the designers named has a concurrent
 assertion in a bound checker module in ``rtl/check``, and the testbench binds
@@ -131,14 +133,9 @@ Unit runs are listed by their benches' ``run.sh`` scripts in ``dv/unit``.
 Cases planned and not yet built
 -------------------------------
 
-The following cases have a rule in the documents but no test yet, because the
-feature behind them is not built:
+The following cases have a rule in the documents but no test yet, mostly
+because the feature behind them is not built:
 
-* The verify read of a record that disagrees with its header (the header or
-  record cause decided by the CRC over a second read). Its fault mark must carry
-  the full tile row and be dropped when the row slot holds another row by the
-  time the read ends. The planned test runs a 32-row chroma window, starts a
-  verify read at row 0 and advances the window to row 32 before it ends.
 * Abort with 32 reads outstanding and a write retry pending, and an abort
   during a job switch.
 * The round trip proof through the record assembler and the record load

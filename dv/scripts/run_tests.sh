@@ -94,6 +94,7 @@ case $mode in
     start_one unit_ring bash dv/unit/ring/run.sh
     start_one unit_aperture bash dv/unit/aperture/run.sh
     start_one unit_fetch bash dv/unit/fetch/run.sh
+    start_one unit_verify bash dv/unit/verify/run.sh
     start_one unit_write_engine bash dv/unit/write_engine/run.sh
     run_list dv/tests/ci_tests.txt
     finish

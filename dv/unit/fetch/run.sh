@@ -30,6 +30,7 @@ verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   rtl/units/bdn_fetch_lookup.sv \
   rtl/units/bdn_fetch_dispatch.sv \
   rtl/units/bdn_fetch_miss.sv \
+  rtl/units/bdn_fetch_verify.sv \
   rtl/units/bdn_fetch.sv \
   rtl/check/bdn_fetch_check.sv \
   dv/unit/fetch/bdn_fetch_tb.sv \
@@ -43,7 +44,7 @@ run() {
   shift
   if "$sim" "$@" ${VERILATOR_COVERAGE_FLAGS:+"+verilator+coverage+file+$build/$name.coverage.dat"} \
     >"$build/$name.log" 2>&1 && grep -q '^PASS' "$build/$name.log"; then
-    echo "pass  $name: $(grep -E '^(dispatches|abort)' "$build/$name.log" | tr '\n' ' ')"
+    echo "pass  $name: $(grep -E '^(dispatches|abort|verify)' "$build/$name.log" | tr '\n' ' ')"
   else
     echo "FAIL  $name (see $build/$name.log)"
     failed=1
@@ -106,5 +107,9 @@ if [[ $full -eq 0 ]]; then
   echo "FAIL  abort sweep never aborted with all three read kinds outstanding"
   failed=1
 fi
+
+# Verify reads, some of them for a row that has retired before they are sent
+run verify_s17 +seed=17 +rate=20 +verify
+run ring_verify_s18 +seed=18 +rate=20 +verify +real_ring
 
 exit $failed
