@@ -209,7 +209,7 @@ module bdn_fetch_tracker
   always_comb begin
     tracker_read_event = '0;
     tracker_read_event.record_read = ar_fire
-        && (ar_kind_q == READ_FILL || ar_kind_q == READ_MISS_DATA);
+        && (ar_kind_q == READ_FILL || ar_kind_q == READ_MISS_DATA || ar_kind_q == READ_VERIFY);
     tracker_read_event.record_sectors = ar_sectors_q;
     tracker_read_event.header_read = ar_fire
         && (ar_kind_q == READ_HEADER_ROW || ar_kind_q == READ_MISS_HEADER);
