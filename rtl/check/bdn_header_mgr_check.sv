@@ -166,6 +166,27 @@ module bdn_header_mgr_check
   assert property (@(posedge clk) !rst_n && reset_held_q |-> !hdr_wre_valid && !hdr_job_fault_valid
                                               && !hdr_fch_lookup_valid && !hdr_wre_ready);
 
+  // A tile's header fault leaves once per job, and a job starts with
+  // nothing left to log
+  logic fault_sent_q[TILES];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int tile = 0; tile < TILES; tile++) fault_sent_q[tile] <= 1'b0;
+    end else if (job_start) begin
+      for (int tile = 0; tile < TILES; tile++) fault_sent_q[tile] <= 1'b0;
+    end else if (hdr_job_fault_valid && job_hdr_fault_ready) begin
+      fault_sent_q[hdr_job_fault.pos] <= 1'b1;
+    end
+  end
+
+  assert_fault_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   hdr_job_fault_valid && job_hdr_fault_ready |-> !fault_sent_q[hdr_job_fault.pos]);
+
+  assert_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) job_start |-> hdr_job_idle);
+
   assert_fault_cause :
   assert property (@(posedge clk) disable iff (!rst_n)
                    hdr_job_fault_valid |-> hdr_job_fault.cause inside

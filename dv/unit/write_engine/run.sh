@@ -86,15 +86,24 @@ done
 run cache_stall_s3 +seed=3 +stall=70 +vectors="$build/cache_d8_s1.vec" \
   +faults="$build/cache_d8_s1.faults"
 
-# Known failure: with the fault output held off for most cycles, the backlog
-# is still pending when the window reuses the row slots, and those tiles are
-# never logged. Reported, and not counted against the run.
-if "$sim" +seed=4 +stall=90 +vectors="$build/cache_d10_s2.vec" +faults="$build/cache_d10_s2.faults" \
-  ${VERILATOR_COVERAGE_FLAGS:+"+verilator+coverage+file+$build/cache_backlog_s4.coverage.dat"} \
-  >"$build/cache_backlog_s4.log" 2>&1 && grep -q '^PASS' "$build/cache_backlog_s4.log"; then
-  echo "pass  cache_backlog_s4 (listed as a known failure)"
-else
-  echo "FAIL  cache_backlog_s4 (known failure, see $build/cache_backlog_s4.log)"
-fi
+# Directed cases: miss buffer replacement with faults still waiting, a
+# faulted miss beat fetched again, a fully faulted row swept out of its slot
+# with the fault port held off, and failed header row reads
+scenario() {
+  local name=$1 scenario=$2 seed=$3 depth=$4
+  shift 4
+  python3 dv/unit/write_engine/gen_header_cache.py --scenario "$scenario" --seed "$seed" \
+    --depth "$depth" --out "$build/$name.vec" --faults "$build/$name.faults"
+  run "$name" +seed="$seed" +vectors="$build/$name.vec" +faults="$build/$name.faults" "$@"
+}
+scenario cache_miss_replace_s5 miss_replace 5 8 +hold=2000
+scenario cache_miss_refetch_s6 miss_refetch 6 8 +latency=7
+scenario cache_row_sweep_s7 row_sweep 7 8 +hold=5000
+scenario cache_row_error_s8 row_error 8 10
+
+# Fault output held off for most cycles, so the backlog is still owed when
+# the window reuses the row slots
+run cache_backlog_s4 +seed=4 +stall=90 +vectors="$build/cache_d10_s2.vec" \
+  +faults="$build/cache_d10_s2.faults"
 
 exit $failed

@@ -61,6 +61,10 @@ module tb_header_cache;
 
   int errors = 0;
   int stall_percent = 20;
+  int hold_cycles = 0;
+  int cycle_count = 0;
+  int first_beat_cycle = -1;
+  int first_fault_cycle = -1;
   int lookups = 0;
   expected_t expected[$];
   int expected_faults[string];
@@ -108,7 +112,11 @@ module tb_header_cache;
         errors++;
       end
     end
-    job_hdr_fault_ready <= ($urandom_range(0, 99) >= stall_percent);
+    if (rst_n && fch_hdr_beat_valid && first_beat_cycle < 0) first_beat_cycle = cycle_count;
+    if (rst_n && hdr_job_fault_valid && first_fault_cycle < 0) first_fault_cycle = cycle_count;
+    // Fault port held off for the first cycles, then throttled at random
+    cycle_count <= cycle_count + 1;
+    job_hdr_fault_ready <= (cycle_count >= hold_cycles) && ($urandom_range(0, 99) >= stall_percent);
     if (rst_n && hdr_wre_valid) begin
       $display("ERROR: header line with no acknowledged tile");
       errors++;
@@ -145,6 +153,7 @@ module tb_header_cache;
     seed = 1;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("stall=%d", stall_percent));
+    void'($value$plusargs("hold=%d", hold_cycles));
     void'($urandom(seed));
     if (!$value$plusargs("vectors=%s", vectors) || !$value$plusargs("faults=%s", faults)) begin
       $display("FAIL: +vectors and +faults are required");
@@ -256,6 +265,15 @@ module tb_header_cache;
     foreach (seen_faults[key]) begin
       if (!expected_faults.exists(key)) begin
         $display("ERROR: unexpected fault %s (%0d)", key, seen_faults[key]);
+        errors++;
+      end
+    end
+    // Offer latency of the architecture document, for a first beat that is
+    // faulted with nothing owed before it
+    if ($value$plusargs("latency=%d", wait_cycles)) begin
+      if (first_fault_cycle - first_beat_cycle != wait_cycles) begin
+        $display("ERROR: first record offered %0d cycles after the first beat, expected %0d",
+                 first_fault_cycle - first_beat_cycle, wait_cycles);
         errors++;
       end
     end
