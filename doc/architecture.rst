@@ -158,25 +158,26 @@ where they are found and the log format are listed in the interface
 document.
 
 The header manager checks every header beat as it arrives, window rows and
-miss beats alike, and logs each tile in the frame whose header fails a check
-of the tile format, whether the tile is read or not (a mode invalid header
-included). A header row read that fails marks every tile of its row in the
-frame with cause 8, so every lookup of that row answers faulted from then on.
-A failed miss header read does the same for the eight tiles of its beat. The
-faults go into a table with one word per tile row of the frame (768 words of
-64 tiles), and each tile keeps its first cause for the job and is logged
-once. A beat fetched again, through the miss buffer or into a reused row
-slot, therefore adds no record, and nothing that replaces a slot or a miss
-entry can lose one. The header beat port has no ready, so the table is sized
-for the worst case of every tile faulted while job control holds the fault
-port off for a whole job, and it never stalls. A faulted beat takes the
-table's port in the cycle after it arrives. In the other cycles the lowest
-row that owes records is read out and its tiles leave one per cycle. With
-the fault port ready, a record is offered 7 cycles after its beat when
-nothing else is owed. Each record of another tile that leaves first adds a
-cycle, each row read out first adds up to three more, and each faulted beat
-that arrives meanwhile adds one, so at most 49,151 records and 767 rows can
-come ahead of it.
+miss beats alike. It logs each tile in the frame whose header fails a check
+of the tile format, a header of mode invalid included, whether the tile is
+read or not. A header row read that fails logs every tile of its row in the
+frame with cause 8 and marks the row, so every lookup of the row answers
+faulted while the row stays in its slot. A failed miss header read does the
+same for the eight tiles of its beat. The faults go into a table with one
+word per tile row of the frame (768 words of 64 tiles), where each tile keeps
+its first cause for the job and is logged once. A beat fetched again, through
+the miss buffer or into a reused row slot, therefore adds no record, and
+nothing that replaces a slot or a miss entry can lose one.
+
+The header beat port has no ready, so the table is sized for the worst case
+of every tile faulted while job control holds the fault port off for a whole
+job, and it never stalls the beats. A faulted beat takes the table's port in
+the cycle after it arrives. In the other cycles the lowest row that owes
+records is read out, and its tiles leave one per cycle. With the fault port
+ready, a record is offered 7 cycles after its beat when nothing else is owed.
+Each record of another tile that leaves first adds a cycle, each row read out
+first adds up to three more, and each faulted beat that arrives meanwhile
+adds one. At most 49,151 records and 767 rows can come ahead of it.
 
 A fault found on a ring tile also marks its index entry, so later reads
 conceal it at once. The mark carries the tile's full row, and the fetch engine
