@@ -9,9 +9,10 @@ mkdir -p "$build"
 cd "$root" || exit 1
 export TMPDIR=/tmp
 
-# Proof folder, sby task and what a pass means. The bounded proofs (bmc-N)
-# hold for the first N cycles after reset only, and a cover task passes when
-# every cover statement of its harness is reached.
+# Proof folder, sby task, what a pass means and, where the default is too
+# short, a time limit in seconds. The bounded proofs (bmc-N) hold for the
+# first N cycles after reset only, and a cover task passes when every cover
+# statement of its harness is reached.
 proofs=(
   "ring_alloc luma bmc-8"
   "ring_alloc chroma bmc-8"
@@ -22,11 +23,13 @@ proofs=(
   "header_mgr cover cover"
   "decompressor_parser prove full"
   "decompressor_parser cover cover"
+  "write_engine bmc bmc-20 3600"
+  "write_engine cover cover 1200"
 )
 
 failed=0
 for entry in "${proofs[@]}"; do
-  read -r name task kind <<<"$entry"
+  read -r name task kind entry_limit <<<"$entry"
   sby_file="dv/formal/$name/$name.sby"
   work="$build/${name}_$task"
   log="$build/${name}_$task.log"
@@ -34,7 +37,7 @@ for entry in "${proofs[@]}"; do
   if ! command -v sby >/dev/null; then
     status=ERROR
   else
-    timeout "$limit" sby -f -d "$work" "$sby_file" "$task" >"$log" 2>&1
+    timeout "${entry_limit:-$limit}" sby -f -d "$work" "$sby_file" "$task" >"$log" 2>&1
     rc=$?
     case $rc in
       0) status=PASS ;;

@@ -34,7 +34,6 @@ module bdn_write_engine_formal
   job_desc_t job_desc;
 
   // Write engine and header manager
-  logic wre_cmp_ready;
   logic wre_hdr_valid;
   data_ack_t wre_hdr_ack;
   logic hdr_wre_ready;
@@ -46,12 +45,14 @@ module bdn_write_engine_formal
   logic [DRAM_ID_W-1:0] m_axi_awid;
   logic [DRAM_ADDR_W-1:0] m_axi_awaddr;
   logic m_axi_awvalid;
-  logic [AXI_DATA_W-1:0] m_axi_wdata;
-  logic [AXI_STRB_W-1:0] m_axi_wstrb;
   logic m_axi_wlast;
   logic m_axi_wvalid;
   logic m_axi_bready;
+  // Only the watched tile's header in a beat is checked
   /* verilator lint_off UNUSEDSIGNAL */
+  logic wre_cmp_ready;
+  logic [AXI_DATA_W-1:0] m_axi_wdata;
+  logic [AXI_STRB_W-1:0] m_axi_wstrb;
   logic [7:0] m_axi_awlen;
   logic [2:0] m_axi_awsize;
   logic [1:0] m_axi_awburst;
