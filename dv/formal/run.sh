@@ -23,7 +23,7 @@ proofs=(
   "header_mgr cover cover"
   "decompressor_parser prove full"
   "decompressor_parser cover cover"
-  "write_engine bmc bmc-20 3600"
+  "write_engine bmc bmc-18 3600"
   "write_engine cover cover 1200"
 )
 

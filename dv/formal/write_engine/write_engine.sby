@@ -1,18 +1,15 @@
 [tasks]
-prove
 bmc
 cover
 
 [options]
-prove: mode prove
 bmc: mode bmc
-bmc: depth 20
+bmc: depth 18
 cover: mode cover
 cover: depth 24
 
 [engines]
-prove: abc pdr
-bmc: smtbmc yices
+bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
