@@ -33,6 +33,8 @@ proofs=(
   "decompressor_bound free full"
   "decompressor_bound held bmc-20"
   "decompressor_bound cover cover"
+  "write_engine bmc bmc-18 3600"
+  "write_engine cover cover 1200"
 )
 
 failed=0
