@@ -56,6 +56,11 @@ module bdn_ring_index
   logic read_skip;
   logic read_advance;
 
+  logic walk_valid_q;
+  logic [SLOT_W-1:0] walk_slot_q;
+  logic [ROW_W-1:0] walk_row_q;
+  logic [COL_W-1:0] walk_col_q;
+
   logic lookup_valid_s1;
   logic [ROW_W-1:0] lookup_row_s1;
   logic [COL_W-1:0] lookup_col_s1;
@@ -149,29 +154,50 @@ module bdn_ring_index
 
   assign rng_fch_window_first = window_first_q;
 
+  // Walk register
+  //
+  // The walk reaches the row slots one cycle after its index write, because
+  // the fetch engine's write port arrives late in the cycle and fans out to
+  // every slot. Lookups forward the registered walk. A free of the slot in
+  // the cycle the registered walk lands is the newer of the two, so it wins.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_valid_q <= 1'b0;
+    end else begin
+      walk_valid_q <= fch_rng_index_wr_valid && fch_rng_index_wr_walk && !job_start;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fch_rng_index_wr_valid && fch_rng_index_wr_walk) begin
+      walk_slot_q <= write_slot;
+      walk_row_q  <= fch_rng_index_wr_pos.row;
+      walk_col_q  <= fch_rng_index_wr_pos.col;
+    end
+  end
+
   // Row slots
   for (genvar slot = 0; slot < ROW_SLOTS; slot++) begin : g_slot
     logic walk_hit;
     logic free_hit;
 
-    assign walk_hit = fch_rng_index_wr_valid && fch_rng_index_wr_walk
-        && (write_slot == SLOT_W'(slot));
+    assign walk_hit = walk_valid_q && (walk_slot_q == SLOT_W'(slot));
     assign free_hit = alc_idx_free_valid && (alc_idx_free_slot == SLOT_W'(slot));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         slot_progress_q[slot] <= '0;
       end else if (job_start || walk_hit || free_hit) begin
-        slot_progress_q[slot] <= (walk_hit && !job_start)
-            ? {1'b0, fch_rng_index_wr_pos.col} + 1'b1 : '0;
+        slot_progress_q[slot] <= (walk_hit && !free_hit && !job_start)
+            ? {1'b0, walk_col_q} + 1'b1 : '0;
       end
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         slot_row_q[slot] <= '0;
-      end else if (walk_hit && (fch_rng_index_wr_pos.col == '0)) begin
-        slot_row_q[slot] <= fch_rng_index_wr_pos.row;
+      end else if (walk_hit && (walk_col_q == '0)) begin
+        slot_row_q[slot] <= walk_row_q;
       end
     end
   end
@@ -211,6 +237,10 @@ module bdn_ring_index
   always_comb begin
     lookup_row_tag  = slot_row_q[lookup_slot_s1];
     lookup_progress = slot_progress_q[lookup_slot_s1];
+    if (walk_valid_q && (walk_slot_q == lookup_slot_s1)) begin
+      lookup_progress = {1'b0, walk_col_q} + 1'b1;
+      if (walk_col_q == '0) lookup_row_tag = walk_row_q;
+    end
     if (live_slot_hit) begin
       lookup_progress = {1'b0, fch_rng_index_wr_pos.col} + 1'b1;
       if (fch_rng_index_wr_pos.col == '0) lookup_row_tag = fch_rng_index_wr_pos.row;
