@@ -1,8 +1,9 @@
-// Prefetcher. Each plane reads its header rows two rows ahead and walks its
-// window in raster order, choosing the plane that is less far ahead of the
-// codec. A walked tile takes its header from the cache, allocates ring
-// sectors, writes its index entry and issues the fill read, in that order, so
-// the in-flight entry is always written before the fill can complete.
+// Prefetcher. Each plane reads its header rows up to two rows ahead inside its
+// window and walks the window in raster order, choosing the plane that is less
+// far ahead of the codec. A walked tile takes its header from the cache,
+// allocates ring sectors, writes its index entry and issues the fill read, in
+// that order, so the in-flight entry is always written before the fill can
+// complete.
 
 module bdn_fetch_prefetch
   import bdn_pkg::*;
@@ -144,7 +145,7 @@ module bdn_fetch_prefetch
       header_idle[p] = header_next_q[p] == header_ready_q[p];
       header_jump[p] = enabled && header_idle[p] && (header_next_q[p] < first_row[p]);
       header_ok[p] = enabled && (header_next_q[p] >= first_row[p])
-          && (header_next_q[p] < plane_rows[p])
+          && (header_next_q[p] < plane_rows[p]) && (header_next_q[p] < window_limit[p])
           && (header_next_q[p] - header_ready_q[p] < (ROW_W + 1)'(HEADER_AHEAD))
           && (header_next_q[p] <= walk_row_q[p] + (ROW_W + 1)'(HEADER_AHEAD))
           && (header_next_q[p] < tail_limit[p]);
