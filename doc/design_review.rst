@@ -172,3 +172,86 @@ Second review
        and the skipped rows retire through the normal markers.
      - Ring bench ``test_window_skip`` and ``test_window_random``, fetch bench
        ``skip_s8`` and ``ring_skip_s12``
+
+Code review
+-----------
+
+A review of the landed RTL looked for fault records that are lost, logged
+twice or reordered, and for waits without a bound. Later work added the last
+two rows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - Job control holds fault records off for thousands of cycles and the
+       window reuses a row slot. The header faults still owed for the old row
+       are dropped.
+     - High
+     - The header manager keeps header faults in a table with one word per
+       tile row of the frame, sized for every tile faulted while the fault
+       port is held for a whole job, and logs each tile from it once.
+     - Write engine bench ``cache_backlog_s4`` and ``cache_row_sweep_s7``,
+       ``fault_backlog``
+   * - C2
+     - The four-entry miss header buffer replaces an entry whose faults are
+       still owed, and they are lost. A beat fetched again is logged a second
+       time.
+     - High
+     - The same fault table, and job control logs a reference tile at most
+       once per job whatever its cause.
+     - Write engine bench ``cache_miss_replace_s5`` and
+       ``cache_miss_refetch_s6``, ``fault_misses``, ``fault_backlog``, the
+       aperture bench (filter cases)
+   * - C3
+     - A fault record reaches a full log in the cycle that an APB read pops
+       an entry, and it is dropped as an overflow.
+     - Medium
+     - The pop frees a place, so the record is stored.
+     - The aperture bench (pop placed two cycles either side of the
+       record's arrival)
+   * - C4
+     - After an abort drain, late data of reads that had already ended by
+       timeout arrives and pulls the fetch engine's idle low again, so the
+       job looks busy after the drain.
+     - High
+     - Stale beats no longer count as work, and every read still ends once.
+     - Fetch bench ``abort_s6`` and the abort sweep of 48 seeds in both the
+       normal and the coverage build, ``abort_reads``, ``abort_switch``,
+       ``abort_timeouts``
+   * - C5
+     - A second copy of a response of the current generation arrives for a
+       tracker that was reused and has not yet issued its read.
+     - High
+     - The response is dropped and counted as stale.
+     - Fetch bench ``replay_s17`` and ``ring_replay_s18``,
+       ``stale_response``
+   * - C6
+     - A length fault of one tile is logged after a CRC fault of the next.
+     - Low
+     - None. The interface document states that records of different tiles
+       may reach the log in any order, and the testbench matches records as a
+       set.
+     - Every top-level test's fault check
+   * - C7
+     - A retire marker holds the head of the dispatch queue while hundreds
+       of skipped rows are freed one per cycle, and ring hits wait behind it.
+     - Medium
+     - A marker waits beside the dispatch queue for the loads queued ahead
+       of it, and the rows are freed while dispatch goes on.
+     - Fetch bench ``tall_s19``, ``ring_tall_s20`` and ``ring_tall_s21``,
+       ring bench ``test_free_under_load``, ``intra_skip``
+   * - C8
+     - The whole-block synthesis failed by 1,393 ps on a path from a ring
+       load through the fill end and the fetch engine's index write into the
+       row slot tags of every slot.
+     - High
+     - The ring index takes the prefetcher's walk into the row slots one
+       cycle after its index write and forwards it to the lookup.
+     - ``make synth`` (see the README), ring and fetch benches
