@@ -64,7 +64,7 @@ module bdn_fetch_tracker
     output logic tracker_idle
 );
 
-  localparam int unsigned R_W = DRAM_ID_W + AXI_DATA_W + 2 + 1;
+  localparam int unsigned R_W = 1 + DRAM_ID_W + AXI_DATA_W + 2 + 1;
 
   // Tracker state
   logic [TRACKERS-1:0] busy_q;
@@ -73,6 +73,8 @@ module bdn_fetch_tracker
   logic [TRACKERS-1:0] quarantine_q;
   logic [TRACKERS-1:0] generation_q;
   logic [TRACKERS-1:0] error_q;
+  logic [TRACKERS-1:0] drop_q;
+  logic [TRACKERS-1:0] drop_generation_q;
   logic [TRACKERS-1:0][TIMEOUT_W-1:0] timer_q;
   logic [TRACKERS-1:0][WORD_INDEX_W-1:0] beat_q;
   read_request_t [TRACKERS-1:0] info_q;
@@ -94,6 +96,10 @@ module bdn_fetch_tracker
 
   // Response side
   logic running_q;
+  logic port_fire;
+  logic [TRACKER_W-1:0] port_tracker;
+  logic port_generation;
+  logic port_drop;
   logic r_room;
   logic r_valid;
   logic [R_W-1:0] r_data;
@@ -104,6 +110,7 @@ module bdn_fetch_tracker
   logic [1:0] r_resp;
   /* verilator lint_on UNUSEDSIGNAL */
   logic r_last;
+  logic r_dropped;
   logic [TRACKER_W-1:0] r_tracker;
   logic r_generation;
   logic r_match;
@@ -223,24 +230,45 @@ module bdn_fetch_tracker
     else running_q <= 1'b1;
   end
 
+  // Stale beats are told apart at the port. A second copy of a response can
+  // sit in the skid while the tracker's new read is accepted, and would match
+  // that read by the time it leaves. A response dropped at its first beat is
+  // dropped to its last, because a copy can also go on after the new AR.
+  assign port_fire = m_axi_rvalid && m_axi_rready;
+  assign port_tracker = m_axi_rid[DRAM_ID_W-1:1];
+  assign port_generation = m_axi_rid[0];
+  assign port_drop = !busy_q[port_tracker] || !issued_q[port_tracker]
+      || (generation_q[port_tracker] != port_generation)
+      || (drop_q[port_tracker] && (drop_generation_q[port_tracker] == port_generation));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_q            <= '0;
+      drop_generation_q <= '0;
+    end else if (port_fire && port_drop) begin
+      drop_q[port_tracker]            <= !m_axi_rlast;
+      drop_generation_q[port_tracker] <= port_generation;
+    end
+  end
+
   bdn_skid #(
       .WIDTH(R_W)
   ) u_r_skid (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (m_axi_rvalid && running_q),
-      .in_data  ({m_axi_rid, m_axi_rdata, m_axi_rresp, m_axi_rlast}),
+      .in_data  ({port_drop, m_axi_rid, m_axi_rdata, m_axi_rresp, m_axi_rlast}),
       .in_ready (r_room),
       .out_valid(r_valid),
       .out_data (r_data),
       .out_ready(r_ready)
   );
 
-  assign {r_id, r_beat, r_resp, r_last} = r_data;
+  assign {r_dropped, r_id, r_beat, r_resp, r_last} = r_data;
   assign r_tracker = r_id[DRAM_ID_W-1:1];
   assign r_generation = r_id[0];
   assign r_match = busy_q[r_tracker] && issued_q[r_tracker] && !expired_q[r_tracker]
-      && (generation_q[r_tracker] == r_generation);
+      && (generation_q[r_tracker] == r_generation) && !r_dropped;
 
   // Timeouts take the event register ahead of beats
   always_comb begin

@@ -917,15 +917,20 @@ module bdn_fetch_tb;
   // goes to a tracker that has been given a new read of the same ID and
   // generation and is still waiting for its AR handshake, which is held off
   // until the duplicate has been sent. +replay_id=H sends them only to ID H.
+  // With +replay_open the AR may be accepted once the duplicate's first beat
+  // has gone out, so its later beats arrive after the new read is issued.
   int replay_budget;
   int replay_id;
   int replays_sent = 0;
   bit replay_active = 1'b0;
+  bit replay_open;
+  bit replay_started = 1'b0;
   response_t finished[int];
 
   initial begin
     if (!$value$plusargs("replay=%d", replay_budget)) replay_budget = 0;
     if (!$value$plusargs("replay_id=%h", replay_id)) replay_id = -1;
+    replay_open = $test$plusargs("replay_open");
   end
 
   function automatic void mark_edge(logic [DRAM_ADDR_W-1:0] addr);
@@ -993,7 +998,7 @@ module bdn_fetch_tb;
         if ($test$plusargs("trace"))
           $display("%0d AR id %h addr %h len %0d", cycle, m_axi_arid, m_axi_araddr, m_axi_arlen);
         foreach (responses[i]) begin
-          if (responses[i].id == m_axi_arid)
+          if (responses[i].id == m_axi_arid && !responses[i].replay)
             fail($sformatf("AR reuses outstanding ID %h", m_axi_arid));
         end
         void'(dram_beat(m_axi_araddr, 0, error, drop));
@@ -1038,17 +1043,19 @@ module bdn_fetch_tb;
         response.replay = 1'b1;
         responses.push_back(response);
         replay_active = 1'b1;
+        replay_started = 1'b0;
         replays_sent++;
         if ($test$plusargs("trace"))
           $display(
               "%0d replay id %h addr %h len %0d", cycle, response.id, response.addr, response.len
           );
       end
-      m_axi_arready <= chance(80) && !replay_active;
+      m_axi_arready <= chance(80) && (!replay_active || (replay_open && replay_started));
 
       if (m_axi_rvalid && m_axi_rready) begin
         presenting = 1'b0;
         responses[present_index].sent++;
+        if (responses[present_index].replay) replay_started = 1'b1;
         if (responses[present_index].sent == responses[present_index].len) begin
           if (responses[present_index].replay) replay_active = 1'b0;
           else finished[int'(responses[present_index].id)] = responses[present_index];
@@ -1058,7 +1065,15 @@ module bdn_fetch_tb;
       if (!presenting) begin
         int eligible[$];
         eligible.delete();
-        foreach (responses[i]) if (responses[i].due <= cycle) eligible.push_back(i);
+        foreach (responses[i]) begin
+          bit older_same_id;
+          older_same_id = 1'b0;
+
+          // Beats of one ID stay in order once a duplicate can share it
+          if (replay_open)
+            for (int j = 0; j < i; j++) if (responses[j].id == responses[i].id) older_same_id = 1'b1;
+          if (responses[i].due <= cycle && !older_same_id) eligible.push_back(i);
+        end
         m_axi_rvalid <= 1'b0;
         if (eligible.size() != 0 && chance(85)) begin
           bit error;

@@ -79,6 +79,7 @@ run ring_lost_s16 +seed=16 +rate=20 +lost +real_ring
 # have not issued their read yet
 run replay_s17 +seed=17 +rate=30 +replay=40
 run ring_replay_s18 +seed=18 +rate=10 +replay=40 +real_ring +luma_sectors=1024
+run replay_open_s19 +seed=19 +rate=30 +replay=40 +replay_open
 # Luma skips 296 rows of a tall frame while chroma hits go on
 run tall_s19 +seed=19 +rate=20 +tall
 run ring_tall_s20 +seed=20 +rate=20 +tall +real_ring +luma_sectors=1024
