@@ -1578,6 +1578,10 @@ module bdn_fetch_tb;
                stale_count);
       if (replays_sent == 0) fail("no duplicate sent");
       if (stale_count < replays_sent) fail("a duplicate was not counted as stale");
+
+      // Every duplicate and every late response of a timed-out read is dropped
+      if (replay_open && stale_count != replays_sent + late_count)
+        fail($sformatf("%0d stale responses, %0d expected", stale_count, replays_sent + late_count));
     end
     if (real_ring) $display("ring: %0d cycles checked against the model", ring_checks);
     $display(
