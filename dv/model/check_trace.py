@@ -51,6 +51,35 @@ def read_headers(path, bases, width_tiles, heights):
     return headers, unknown
 
 
+def read_image(path):
+    """Bytes of an expected-image or preload file, as the block reads them."""
+    image = dram.DramImage()
+    with open(path) as source:
+        for line in source:
+            fields = line.split()
+            if len(fields) == 3 and fields[0] not in ("N", "R", "X", "I"):
+                image.write(int(fields[1], 16), bytes([int(fields[2], 16)]))
+    return image
+
+
+def decode_faults(image, bases, sectors, reference_tag, depth):
+    """Tiles whose record the block faults, and the verify read length of
+    the ones whose prefix disagrees with a valid header."""
+    faulted = set()
+    verify = {}
+    for tile, count in sectors.items():
+        if count is None:
+            continue
+        plane, row, col = tile
+        if dram.logged_cause(image, bases, plane, row, col, reference_tag, depth) is not None:
+            faulted.add(tile)
+        first = int.from_bytes(image.read(dram.slot_address(bases[plane], row, col), dram.WORD_BYTES), "little")
+        implied = dram.prefix_sectors(first, depth)
+        if implied is not None and implied != count:
+            verify[tile] = implied
+    return faulted, verify
+
+
 def load_spec(entry):
     width, height = entry["width_tiles"], entry["height_rows"]
     heights = (height, height // 2)
@@ -63,10 +92,13 @@ def load_spec(entry):
     target_sectors = sum(codec.parse_header(h)["sectors"] for h in target_headers.values()
                          if h and codec.parse_header(h)["mode"] != codec.MODE_INVALID)
     faulted = {tuple(tile) for tile in entry["faulted"]} | unknown
+    image = read_image(entry["reference_image"])
+    decoded, verify = decode_faults(image, reference_bases, sectors, entry["reference_tag"], entry["depth"])
     return readtrace.JobSpec(entry["index"], entry["depth"], width, height, tuple(entry["window"]),
                              entry["luma_sectors"], tuple(entry["reference_bases"]), tuple(entry["target_bases"]),
                              sectors, target_sectors, entry["exact_writes"], faulted,
-                             tuple(entry["hit_latency"]) if entry.get("hit_latency") else None)
+                             tuple(entry["hit_latency"]) if entry.get("hit_latency") else None,
+                             decode_faulted=decoded, verify=verify)
 
 
 def main(argv=None):
@@ -83,10 +115,13 @@ def main(argv=None):
     with open(path) as source:
         trace = readtrace.parse_trace(source)
     specs = [load_spec(entry) for entry in settings["jobs"]]
-    checker = readtrace.Checker(specs, trace, counters=settings["counters"])
+    checker = readtrace.Checker(specs, trace, counters=settings["counters"],
+                                read_latency=settings.get("read_latency", 250))
     checker.run()
     for spec in specs:
-        if spec.index not in trace.done:
+        # An abort drops a job armed in the shadow, which then never starts
+        dropped = spec.index not in trace.armed and any(index < spec.index for index in checker.aborted)
+        if spec.index not in trace.done and spec.index not in checker.aborted and not dropped:
             checker.error(f"job {spec.index}: no end in the trace")
     with open(os.path.join(args.folder, "dram_reads.txt"), "w") as target:
         for access in checker.classified:

@@ -469,6 +469,15 @@ def tiering_entry(job, index, folder, previous, out):
             faulted |= {(plane, row, col) for col in range(low, high + 1)}
     faulted |= {tuple(tile) for tile in job.get("conceal_tiles", [])}
     faulted |= {tuple(rule["tile"]) for rule in job.get("dram_rules", []) if rule["kind"] == "R"}
+    # A failed header row read faults every tile of the row in the frame,
+    # and a failed miss header read every tile of its header line
+    width_tiles = job.get("width", 256) // 32
+    for rule in job.get("dram_rules", []):
+        plane, row, col = rule["tile"]
+        if "expect" in rule and rule["kind"] == "RH":
+            faulted |= {(plane, row, column) for column in range(width_tiles)}
+        elif "expect" in rule and rule["kind"] == "RM":
+            faulted |= {(plane, row, column) for column in range(col - col % 8, min(col - col % 8 + 8, width_tiles))}
     return {
         "index": index,
         "depth": job.get("depth", 8),
@@ -585,7 +594,8 @@ def main(argv=None):
         target.write("\n".join(lines) + "\n")
     counters = bool(case.get("counters", True))
     with open(os.path.join(out, "tiering.json"), "w") as target:
-        json.dump({"counters": counters, "jobs": tiering_jobs}, target, indent=1)
+        json.dump({"counters": counters, "read_latency": int(traffic.get("dram_latency", [100, 250])[1]),
+                   "jobs": tiering_jobs}, target, indent=1)
     with open(os.path.join(out, "tiering.txt"), "w") as target:
         target.write(f"counters {int(counters)}\n")
     return 0

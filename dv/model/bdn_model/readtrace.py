@@ -17,6 +17,9 @@ RETIRE_LAG = 64
 # A fill issued this long before a codec read has landed in the ring
 LANDED = 600
 
+# Read trackers of the fetch engine
+TRACKERS = 32
+
 COUNTERS = {0x140: "SECTORS_WRITTEN", 0x144: "SECTORS_READ", 0x148: "RECORD_READS", 0x14C: "HEADER_READS",
             0x150: "TILES_HIT", 0x154: "TILES_MERGED", 0x158: "TILES_MISSED", 0x15C: "TILES_FAULTED"}
 
@@ -94,6 +97,8 @@ class JobSpec:
     exact_writes: bool
     faulted: set
     hit_latency: tuple = None
+    decode_faulted: set = field(default_factory=set)
+    verify: dict = field(default_factory=dict)
     model: tiering.JobTiering = None
     start: int = 0
     end: int = 0
@@ -132,14 +137,16 @@ def is_record_write(access, jobs):
 
 
 class Checker:
-    def __init__(self, specs, trace, counters=True, settle_base=2000):
+    def __init__(self, specs, trace, counters=True, settle_base=2000, read_latency=250):
         self.specs = {spec.index: spec for spec in specs}
         self.trace = trace
         self.counters = counters
         self.settle_base = settle_base
+        self.read_latency = read_latency
         self.errors = []
         self.notes = []
         self.classified = []
+        self.aborted = set()
 
     def error(self, text):
         self.errors.append(text)
@@ -158,11 +165,24 @@ class Checker:
 
             running = [spec for spec in self.specs.values() if within(self.trace.armed, spec.index) is not None]
             jobs = [spec for spec in running if within(self.trace.done, spec.index) is not None]
+
+            # A job with no end that is followed by another arm was aborted.
+            # Its accesses have all ended before the next job is armed.
+            arms = sorted(within(self.trace.armed, spec.index) for spec in running)
             for spec in running:
-                previous = [within(self.trace.done, other.index) for other in jobs if other.index < spec.index]
                 spec.start = within(self.trace.armed, spec.index)
+                spec.aborted = False
+                if spec in jobs:
+                    spec.end = within(self.trace.done, spec.index)
+                else:
+                    spec.end = next((cycle for cycle in arms if cycle > spec.start), high)
+                    spec.aborted = spec.end < high
+                    if spec.aborted:
+                        self.aborted.add(spec.index)
+            for spec in running:
+                previous = [other.end for other in running
+                            if other.index < spec.index and (other in jobs or other.aborted)]
                 spec.first_cycle = max([spec.start] + previous)
-                spec.end = within(self.trace.done, spec.index) if spec in jobs else high
             reads = [classify_read(access, running) for access in self.trace.reads if low <= access.cycle < high]
             self.classified += reads
             writes = [access for access in self.trace.writes if low <= access.cycle < high]
@@ -180,7 +200,7 @@ class Checker:
             for spec in jobs:
                 self.check_writes(spec, writes)
             if self.counters:
-                self.check_counters(jobs, reads, writes, codec)
+                self.check_counters(jobs, running, reads, writes, codec)
         return not self.errors
 
     # One job
@@ -264,9 +284,13 @@ class Checker:
             if tile not in spec.faulted and header_cycles.get(tile, first) >= first:
                 self.error(f"{name}: record of tile {tile} read at cycle {first} before any read of its header")
 
+        # A verify read has the length that the prefix implies and follows
+        # a request of its tile
         fills = []
         misses = 0
         spec.faulted_reads = 0
+        spec.verify_reads = 0
+        spec.verify_sectors = 0
         for tile, accesses in sorted(by_tile.items()):
             if tile in spec.faulted:
                 spec.faulted_reads += len(accesses)
@@ -275,6 +299,20 @@ class Checker:
             if count is None:
                 self.error(f"{name}: record of tile {tile} read at cycle {accesses[0].cycle} with no valid header")
                 continue
+            implied = spec.verify.get(tile)
+            if implied is not None:
+                verifies = [a for a in accesses if a.beats() == 2 * implied]
+                accesses = [a for a in accesses if a.beats() != 2 * implied]
+                before = sorted(request_cycles.get(tile, []))
+                for rank, access in enumerate(sorted(verifies, key=lambda a: a.cycle), 1):
+                    if sum(1 for c in before if c < access.cycle) < rank:
+                        self.error(f"{name}: verify read of tile {tile} at cycle {access.cycle} with "
+                                   f"{len(before)} requests before it")
+                        break
+                spec.verify_reads += len(verifies)
+                spec.verify_sectors += implied * len(verifies)
+                if not accesses:
+                    continue
             for access in accesses:
                 if access.beats() != 2 * count:
                     self.error(f"{name}: record of tile {tile} read with {access.beats()} beats at cycle "
@@ -302,6 +340,7 @@ class Checker:
                       "HEADER_READS": sum(1 for a in reads if a.kind in ("header_row", "header_line"))}
             for counter, value in totals.items():
                 low, high = bounds[counter]
+                high += {"RECORD_READS": spec.verify_reads, "SECTORS_READ": spec.verify_sectors}.get(counter, 0)
                 if not low <= value <= high:
                     self.error(f"{name}: {value} {counter} in the trace, the model allows {low} to {high}")
 
@@ -347,7 +386,9 @@ class Checker:
             for plane in tiering.PLANES:
                 tiles = [tile for tile in replay.fill_prefix(plane) if tile not in spec.faulted]
                 beats = sum(2 * spec.sectors[tile] for tile in tiles) + 8 * model.windows[plane].rows
-                if end - start < self.settle_base + 2 * beats:
+                # Each read holds a tracker for at least the DRAM latency
+                issue = -(-(len(tiles) + model.windows[plane].rows) // TRACKERS) * self.read_latency
+                if end - start < self.settle_base + max(2 * beats, issue):
                     continue
                 checked += 1
                 missing = [tile for tile in tiles
@@ -403,8 +444,8 @@ class Checker:
 
     # Counters
 
-    def check_counters(self, jobs, reads, writes, codec):
-        record_writes = [a for a in writes if is_record_write(a, jobs)]
+    def check_counters(self, jobs, running, reads, writes, codec):
+        record_writes = [a for a in writes if is_record_write(a, running)]
         records = [a for a in reads if a.kind == "record"]
         headers = [a for a in reads if a.kind in ("header_row", "header_line")]
         events = {
@@ -414,7 +455,13 @@ class Checker:
             "HEADER_READS": [(a.cycle, 1) for a in headers],
         }
         previous = None
+        last_index = -1
         for spec in sorted(jobs, key=lambda spec: spec.index):
+            # An aborted job has no snapshot of its own, so its tile
+            # requests are counted in the next job's additions
+            aborted = [other.index for other in running if other.aborted and last_index < other.index < spec.index]
+            carried = sum(e[5] for e in codec if e[0] in aborted)
+            last_index = spec.index
             snapshot = self.trace.counters.get(spec.index)
             name = f"job {spec.index}"
             if snapshot is None or len(snapshot) != len(COUNTERS):
@@ -446,18 +493,21 @@ class Checker:
                 delta = {c: snapshot[c][1] - (previous[0][c][1] if previous else 0) for c in COUNTERS.values()}
                 bounds = spec.model.counter_bounds()
                 requested = spec.model.requests_by_tile()
+                # Only a tile that can be faulted is concealed at lookup
+                faultable = spec.faulted | spec.decode_faulted | set(spec.verify)
                 faulted_requests = sum(n for tile, n in requested.items()
-                                       if tile in spec.faulted or spec.sectors.get(tile) is None)
+                                       if tile in faultable or spec.sectors.get(tile) is None)
                 hit_merge = delta["TILES_HIT"] + delta["TILES_MERGED"]
                 miss_fault = delta["TILES_MISSED"] + delta["TILES_FAULTED"]
                 checks = [
-                    ("TILES_HIT + TILES_MERGED", hit_merge, 0, bounds["TILES_HIT+TILES_MERGED"][1]),
+                    ("TILES_HIT + TILES_MERGED", hit_merge, 0, bounds["TILES_HIT+TILES_MERGED"][1] + carried),
                     ("TILES_MISSED + TILES_FAULTED", miss_fault, bounds["TILES_MISSED+TILES_FAULTED"][0],
-                     len(spec.model.steps)),
-                    ("TILES_FAULTED", delta["TILES_FAULTED"], 0, faulted_requests),
+                     len(spec.model.steps) + carried),
+                    ("TILES_FAULTED", delta["TILES_FAULTED"], 0, faulted_requests + carried),
                     ("TILES_MISSED", delta["TILES_MISSED"], 0 if spec.faulted else spec.min_misses,
-                     len(spec.model.steps)),
-                    ("Record reads", spec.record_reads, 0, spec.fills + delta["TILES_MISSED"] + spec.faulted_reads),
+                     len(spec.model.steps) + carried),
+                    ("Record reads", spec.record_reads, 0,
+                     spec.fills + delta["TILES_MISSED"] + spec.faulted_reads + spec.verify_reads),
                 ]
                 for counter, value, low, high in checks:
                     if not low <= value <= high:
