@@ -221,6 +221,16 @@ class Checker:
         cycles = [cycle for _, cycle in requests]
         name = f"job {spec.index}"
 
+        # A window moves at the lookup of a request, which comes before the
+        # data of its codec read and so before the first beat of the next
+        # read. The AR cycle is the earliest the move can happen.
+        ordered = sorted(codec, key=lambda entry: entry[1])
+        lookups = []
+        for index, entry in enumerate(ordered):
+            following = ordered[index + 1] if index + 1 < len(ordered) else None
+            bound = spec.end if following is None or following[6] is None else following[1] + following[6]
+            lookups += [bound] * entry[5]
+
         def step_cycle(step):
             return spec.first_cycle if step < 0 else cycles[step]
 
@@ -243,7 +253,7 @@ class Checker:
                 self.error(f"{name}: header row {key} read at cycle {access.cycle}, a row that never enters "
                            "the window")
             elif model.residency[key].leave is not None and \
-                    access.cycle > cycles[model.residency[key].leave] + RETIRE_LAG:
+                    access.cycle > lookups[model.residency[key].leave] + RETIRE_LAG:
                 self.error(f"{name}: header row {key} read at cycle {access.cycle}, after the row left the window")
         for key, count in rows_read.items():
             if count > 1:
