@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Fault campaign and detection cases for the top-level testbench."""
 
+import json
 import multiprocessing
 import os
 import sys
@@ -424,6 +425,26 @@ class Job:
         ] + self.faults + ["end"]
 
 
+    def tiering_entry(self, folder):
+        faulted = {tuple(int(v) for v in line.split()[1:4]) for line in self.faults} | self.concealed
+        return {
+            "index": self.index,
+            "depth": self.depth,
+            "width_tiles": self.cols,
+            "height_rows": self.rows[0],
+            "window": [self.rows[0], 2, self.rows[1], 1],
+            "luma_sectors": 5456,
+            "reference_tag": self.reference_tag,
+            "reference_bases": set_bases(self.reference_set),
+            "target_bases": set_bases(self.target_set),
+            "reference_image": os.path.join(folder, "dram_preload.txt"),
+            "target_image": os.path.join(folder, "dram_expect.txt"),
+            "exact_writes": not any(rule.split()[1] == "W" for rule in self.rules),
+            "faulted": sorted(faulted),
+            "hit_latency": None,
+        }
+
+
 def make_job(arguments):
     settings, index, count, seed, out = arguments
     job = Job(settings, index, seed)
@@ -431,7 +452,8 @@ def make_job(arguments):
     job.place(settings.get("mode", "faults"), count)
     folder = os.path.join(out, f"job{index}")
     job.write(folder, seed)
-    return job.case_lines(folder, settings.get("read_delay", 7000)), job.stale, job.injected, len(job.trials)
+    return (job.case_lines(folder, settings.get("read_delay", 7000)), job.stale, job.injected, len(job.trials),
+            job.tiering_entry(folder))
 
 
 def build(case, out, seed, header_lines):
@@ -448,14 +470,21 @@ def build(case, out, seed, header_lines):
     stale = 0
     injected = 0
     trials = 0
-    for job_lines, job_stale, job_injected, job_trials in results:
+    tiering_jobs = []
+    for job_lines, job_stale, job_injected, job_trials, tiering in results:
         lines += job_lines
+        tiering_jobs.append(tiering)
         stale += job_stale
         injected += job_injected
         trials += job_trials
     lines.append(f"expect_stale {stale}")
     with open(os.path.join(out, "case.txt"), "w") as target:
         target.write("\n".join(lines) + "\n")
+    traffic = case.get("traffic", {})
+    with open(os.path.join(out, "tiering.json"), "w") as target:
+        json.dump({"counters": bool(case.get("counters", True)),
+                   "read_latency": int(traffic.get("dram_latency", [100, 250])[1]), "jobs": tiering_jobs},
+                  target, indent=1)
     print(f"{out}: {len(counts)} jobs, {injected} faults placed, {trials} detection trials, {stale} late responses")
     if injected != total:
         print(f"only {injected} of {total} faults could be placed", file=sys.stderr)
