@@ -124,6 +124,34 @@ that do not depend on timing. The check allows 64 cycles between the AR
 handshake of a read that moves a window and the last prefetch read that the
 move may still let through, and 8 cycles between an access and its count.
 
+A window moves at the lookup of a request, and the trace only holds the codec
+AR handshakes and the first beat of each codec read. The lookup comes before
+the read's data, so a row leaves its window no earlier than the AR of the read
+that moves it and no later than the first beat of the codec read after it. A
+header row read is checked against the later of the two, because the fetch
+engine may still read the header row of a row that the lookups have not yet
+moved past. Fills, the region and the repeated-read rule keep the AR.
+
+A record whose prefix disagrees with a valid header is read once more with
+the sector count that the prefix implies. The check takes a record read of
+that length as a verify read, allows one per request of the tile after the
+request, and adds it to the bounds of ``RECORD_READS`` and ``SECTORS_READ``.
+Only a request of a tile that can be faulted is concealed at lookup, so the
+bound of ``TILES_FAULTED`` counts the requests of tiles with an invalid header,
+of rows and header lines whose header read fails, of tiles whose record the
+model faults and of the tiles that other injected faults hit.
+
+A job with no end in the trace that is followed by another arm was aborted.
+Its DRAM accesses all end before the next arm and belong to it. It is not
+checked on its own, because it has no end and no counter snapshot, so its tile
+requests widen the upper bounds of the next job's counter additions. A job in
+the case that was armed in the shadow and never started was dropped by the
+abort.
+
+The check also asks that the window is filled after a long pause of the codec.
+Each read holds one of the 32 trackers for at least the case's longest DRAM
+latency, so a pause only counts when it also covers the reads at that rate.
+
 ``make campaign`` runs the full campaign of 5,000 faults and the detection
 measurement over 10,000 trials. The testbench document describes the fault
 kinds and checks.
