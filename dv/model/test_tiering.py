@@ -353,6 +353,65 @@ class CheckerTest(unittest.TestCase):
         trace.done()
         self.assertEqual(trace.check(), [])
 
+    def test_verify_read(self):
+        job_spec = spec()
+        job_spec.verify = {(0, 4, 2): 3}
+        trace = clean_trace()
+        trace.request(0, 4, 2)
+        trace.record(0, 4, 2, beats=6)
+        trace.done()
+        self.assertEqual(trace.check(job_spec), [])
+        trace.record(0, 4, 2, beats=6)
+        self.assertIn("verify read of tile (0, 4, 2)", " ".join(trace.check(job_spec)))
+
+    def test_header_row_late_lookup(self):
+        # The next codec read's first beat bounds the lookup that moved the window
+        def late_trace(delay):
+            trace = TraceBuilder()
+            trace.fill_window(0, range(4))
+            trace.fill_window(1, range(2))
+            trace.request(0, 3, 0)
+            trace.request(0, 5, 0)
+            trace.lines.append(f"B {trace.cycle}")
+            trace.lines.append(f"B {trace.cycle + 1}")
+            trace.request(0, 6, 0)
+            moved = trace.cycle
+            trace.request(0, 6, 1)
+            trace.lines.append(f"B {moved + 20}")
+            trace.lines.append(f"B {moved + 400}")
+            trace.cycle = moved + delay
+            trace.header_row(0, 4)
+            trace.cycle = moved + 1000
+            trace.done()
+            return trace.check()
+
+        self.assertNotIn("header row (0, 4)", " ".join(late_trace(300)))
+        self.assertIn("header row (0, 4) read", " ".join(late_trace(500)))
+
+    def test_aborted_job(self):
+        # Job 0 is aborted after a few reads, job 1 of the shadow is dropped
+        # and job 2 runs the clean trace
+        trace = TraceBuilder()
+        trace.fill_window(0, range(2))
+        trace.request(0, 0, 0, WIDTH)
+        shift = trace.cycle + 100
+        trace.lines.append(f"arm 2 {shift}")
+        for line in clean_trace().lines[1:]:
+            fields = line.split()
+            if fields[0] == "C":
+                fields[1], fields[2] = "2", str(int(fields[2]) + shift)
+            else:
+                fields[1] = str(int(fields[1]) + shift)
+            trace.lines.append(" ".join(fields))
+        trace.lines.append(f"done 2 {int(trace.lines[-1].split()[1]) + 100}")
+        jobs = [spec(), spec(), spec()]
+        for index, job_spec in enumerate(jobs):
+            job_spec.index = index
+        checker = readtrace.Checker(jobs, readtrace.parse_trace(trace.lines), counters=False)
+        checker.run()
+        self.assertEqual(checker.errors, [])
+        self.assertEqual(checker.aborted, {0})
+        self.assertEqual(jobs[2].first_cycle, shift)
 
 if __name__ == "__main__":
     unittest.main()

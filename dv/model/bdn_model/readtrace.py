@@ -228,7 +228,12 @@ class Checker:
         lookups = []
         for index, entry in enumerate(ordered):
             following = ordered[index + 1] if index + 1 < len(ordered) else None
-            bound = spec.end if following is None or following[6] is None else following[1] + following[6]
+            if following is None:
+                bound = spec.end
+            elif following[6] is None:
+                bound = entry[1]
+            else:
+                bound = following[1] + following[6]
             lookups += [bound] * entry[5]
 
         def step_cycle(step):
