@@ -230,7 +230,7 @@ that the prefix implies. When the CRC over that verify read passes, the header
 was wrong and the fault is logged with cause 3 (header). When it fails, or the
 verify read ends in an error response or a timeout, the record was wrong and
 the fault is logged with cause 2 (length). A prefix that implies no legal
-record (a length out of range, a mix of raw and compressed lengths, or more
+record (a length out of range, a zero length beside nonzero ones, or more
 sectors than a compressed record can have at the job's depth) is logged with
 cause 2 without a verify read. A length fault found after parsing, with a
 prefix that agrees with its header and a good CRC, is also logged with cause 2
