@@ -161,15 +161,12 @@ Unit runs are listed by their benches' ``run.sh`` scripts in ``dv/unit``.
 Cases planned and not yet built
 -------------------------------
 
-The following cases have a rule in the documents but no test yet, mostly
-because the feature behind them is not built:
+The following cases have a rule in the documents but no test or proof yet:
 
-* Abort with 32 reads outstanding and a write retry pending, and an abort
-  during a job switch.
 * The round trip proof through the record assembler and the record load
   (mode choice, prefix, CRC, raw and constant records as the assembler builds
-  them), which needs both parameterized in tile size, and the same proof for tiles back to back and with more than two
-  stall cycles.
+  them), which needs both parameterized in tile size, and the same proof for
+  tiles back to back and with more than two stall cycles.
 * A full proof of the decompressor's tile time with record load and output
   holds, and at the 32x4 tile size.
 
