@@ -128,9 +128,12 @@ A window moves at the lookup of a request, and the trace only holds the codec
 AR handshakes and the first beat of each codec read. The lookup comes before
 the read's data, so a row leaves its window no earlier than the AR of the read
 that moves it and no later than the first beat of the codec read after it. A
-header row read is checked against the later of the two, because the fetch
-engine may still read the header row of a row that the lookups have not yet
-moved past. Fills, the region and the repeated-read rule keep the AR.
+header row read and the first record read of a tile are checked against the
+later of the two, because the fetch engine may still read a header row or
+fill a tile of a row that the lookups have not yet moved past. A read of the
+tile after that fill needs a request of its own. The region and the ring-hit
+latency take the earlier bound, so a row counts as gone from its window as
+soon as the check can no longer be sure it is there.
 
 A record whose prefix disagrees with a valid header is read once more with
 the sector count that the prefix implies. The check takes a record read of

@@ -388,6 +388,32 @@ class CheckerTest(unittest.TestCase):
         self.assertNotIn("header row (0, 4)", " ".join(late_trace(300)))
         self.assertIn("header row (0, 4) read", " ".join(late_trace(500)))
 
+    def test_record_fill_late_lookup(self):
+        # A fill is taken as one while the lookup that moves its row out may
+        # still be pending, up to the next codec read's first beat
+        def late_trace(delay):
+            trace = TraceBuilder()
+            trace.fill_window(0, range(4))
+            trace.fill_window(1, range(2))
+            trace.request(0, 3, 0)
+            trace.request(0, 5, 0)
+            trace.header_row(0, 4)
+            trace.lines.append(f"B {trace.cycle}")
+            trace.lines.append(f"B {trace.cycle + 1}")
+            trace.request(0, 6, 0)
+            moved = trace.cycle
+            trace.request(0, 6, 1)
+            trace.lines.append(f"B {moved + 20}")
+            trace.lines.append(f"B {moved + 400}")
+            trace.cycle = moved + delay
+            trace.record(0, 4, 2)
+            trace.cycle = moved + 1000
+            trace.done()
+            return trace.check()
+
+        self.assertNotIn("tile (0, 4, 2)", " ".join(late_trace(300)))
+        self.assertIn("tile (0, 4, 2)", " ".join(late_trace(500)))
+
     def test_aborted_job(self):
         # Job 0 is aborted after a few reads, job 1 of the shadow is dropped
         # and job 2 runs the clean trace

@@ -239,11 +239,15 @@ class Checker:
         def step_cycle(step):
             return spec.first_cycle if step < 0 else cycles[step]
 
-        def resident(plane, row, cycle, lag):
+        # A row leaves its window no earlier than the AR of the read that
+        # moves it and no later than that read's lookup bound
+        def resident(plane, row, cycle, lag, latest=False):
             stay = model.residency.get((plane, row))
             if stay is None or cycle < step_cycle(stay.enter):
                 return False
-            return stay.leave is None or cycle <= cycles[stay.leave] + lag
+            if stay.leave is None:
+                return True
+            return cycle <= (lookups[stay.leave] if latest else cycles[stay.leave]) + lag
 
         # Header rows: rows of the window only, once each
         rows_read = {}
@@ -333,7 +337,7 @@ class Checker:
                     self.error(f"{name}: record of tile {tile} read with {access.beats()} beats at cycle "
                                f"{access.cycle}, the header gives {count} sectors")
             fill = next((a for a in sorted(accesses, key=lambda a: a.cycle)
-                         if resident(tile[0], tile[1], a.cycle, RETIRE_LAG)), None)
+                         if resident(tile[0], tile[1], a.cycle, RETIRE_LAG, latest=True)), None)
             if fill is not None:
                 fills.append((fill, tile, count))
             needing = sorted(a.cycle for a in accesses if a is not fill)
