@@ -201,6 +201,7 @@ module bdn_decompressor_bound_formal
   end
 
   // Tiles between the take of row 0 and the last pair of the last row
+  logic [ROWS-1:0] lane_finish;
   logic finish;
   logic [3:0] open_q;
   logic tracking_q;
@@ -208,7 +209,11 @@ module bdn_decompressor_bound_formal
   logic [COUNT_W-1:0] count_q;
   logic held;
 
-  assign finish = residual_pop[ROWS-1] && lane_pair_index[ROWS-1] == PAIR_W'(PAIRS - 1);
+  for (genvar r = 0; r < ROWS; r++) begin : g_finish
+    assign lane_finish[r] = residual_pop[r] && lane_pair_index[r] == PAIR_W'(PAIRS - 1);
+  end
+
+  assign finish = lane_finish[ROWS-1];
   assign held = loading || output_hold;
 
   always_ff @(posedge clk) begin
@@ -231,12 +236,76 @@ module bdn_decompressor_bound_formal
     end
   end
 
+  // Tiles taken by each row and not yet finished by its lane
+  logic [ROWS-1:0][3:0] row_open_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      row_open_q <= '0;
+    end else begin
+      for (int r = 0; r < ROWS; r++) begin
+        row_open_q[r] <= row_open_q[r] + 4'(tile_take[r]) - 4'(lane_finish[r]);
+      end
+    end
+  end
+
   // Properties
   always_comb begin
     if (rst_n) begin
-      // One assertion, which abc pdr handles better than two. The open count
-      // must not wrap for the tracked tile to be found.
-      assert ((!tracking_q || count_q <= COUNT_W'(BOUND)) && open_q <= 4'd12);
+      assert (!tracking_q || count_q <= COUNT_W'(BOUND));
+      assert (open_q <= 4'd12);
+    end
+  end
+
+  // Induction strengthening. Every pair of a row's open tiles is unparsed,
+  // in the parser's second stage, queued or reconstructed. Lane r is one pair
+  // behind lane r-1 while wave_q[r] is set, and it is one tile behind when
+  // that pair was the first of a tile. A row has as many open and waiting
+  // tiles as the row above, less the tiles that the lanes between have
+  // finished ahead of it.
+  logic [ROWS-1:0] lane_behind;
+  logic [7:0] lanes_behind;
+
+  assign lane_behind[0] = 1'b0;
+  for (genvar r = 1; r < ROWS; r++) begin : g_behind
+    assign lane_behind[r] = wave_q[r] && lane_pair_index[r] == PAIR_W'(PAIRS - 1);
+  end
+
+  always_comb begin
+    lanes_behind = '0;
+    for (int r = 1; r < ROWS; r++) lanes_behind = lanes_behind + 8'(lane_behind[r]);
+  end
+
+  for (genvar r = 0; r < ROWS; r++) begin : g_invariant
+    logic [9:0] unparsed;
+    logic [9:0] placed;
+
+    assign unparsed = g_parse[r].u_parser.active_q ?
+        10'(PAIRS) - 10'(g_parse[r].u_parser.pair_q) : '0;
+    assign placed = unparsed + 10'(g_parse[r].u_parser.pair_valid_s2) +
+        10'(residual_count[r]) + 10'(lane_pair_index[r]);
+
+    always_comb begin
+      if (rst_n) begin
+        if (!g_parse[r].u_parser.active_q) assert (g_parse[r].u_parser.pair_q == '0);
+        assert (residual_count[r] < RESIDUAL_COUNT_W'(RESIDUAL_DEPTH));
+        assert (10'(row_open_q[r]) * 10'(PAIRS) == placed);
+        if (r == 0) begin
+          assert (waiting_q[r] <= 2'd2);
+        end else begin
+          assert (3'(waiting_q[r]) + 3'(issue_late_q) <= 3'd2);
+          assert (lane_pair_index[r-1] == lane_pair_index[r] + PAIR_W'(wave_q[r]));
+          assert (5'(row_open_q[r-1]) + 5'(waiting_q[r-1]) + 5'(lane_behind[r]) ==
+                  5'(row_open_q[r]) + 5'(waiting_q[r]) + 5'(r == 1 && issue_late_q));
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assert (8'(open_q) == 8'(row_open_q[0]) + lanes_behind);
+      if (tracking_q) assert (ahead_q < open_q);
     end
   end
 
