@@ -31,8 +31,12 @@ proofs=(
   "codec_roundtrip constant bmc-26"
   "codec_roundtrip cover cover"
   "decompressor_bound free full"
-  "decompressor_bound held bmc-20"
+  "decompressor_bound held full"
+  "decompressor_bound free_block full"
+  "decompressor_bound held_block full 900"
   "decompressor_bound cover cover"
+  "decompressor_bound cover_held cover"
+  "decompressor_bound cover_block cover"
   "write_engine bmc bmc-18 3600"
   "write_engine cover cover 1200"
 )

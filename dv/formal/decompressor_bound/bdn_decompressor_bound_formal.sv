@@ -5,7 +5,8 @@
 // freely, is timed from the take of its row 0, or from the last cycle in
 // which the load or the output held the unit, to the last pair of its last
 // row. The queue steering and the wavefront control are written here after
-// bdn_decompressor.
+// bdn_decompressor. Holds may last any number of cycles, because the count
+// restarts at each of them.
 
 module bdn_decompressor_bound_formal
   import bdn_pkg::*;
@@ -15,17 +16,17 @@ module bdn_decompressor_bound_formal
     parameter int unsigned BOUND = 40,
     parameter bit HOLDS = 1'b1
 ) (
-    input logic                                clk,
-    input logic                                depth10,
-    input logic                                issue,
-    input logic                                track,
-    input logic                                loading,
-    input logic [ROWS-1:0]                     start_ready_in,
-    input logic [ROWS-1:0]                     record_ready_in,
-    input logic                                output_free,
-    input tile_mode_e                          tile_mode,
-    input logic                                tile_chroma,
-    input logic [ROWS-1:0][2:0][WORD_W-1:0]    fetch_words
+    input logic                                   clk,
+    input logic                                   depth10,
+    input logic                                   issue,
+    input logic                                   track,
+    input logic                                   loading,
+    input logic       [ROWS-1:0]                  start_ready_in,
+    input logic       [ROWS-1:0]                  record_ready_in,
+    input logic                                   output_free,
+    input tile_mode_e                             tile_mode,
+    input logic                                   tile_chroma,
+    input logic       [ROWS-1:0][2:0][WORD_W-1:0] fetch_words
 );
 
   localparam int unsigned PAIRS = COLS / 2;
@@ -214,7 +215,7 @@ module bdn_decompressor_bound_formal
   end
 
   assign finish = lane_finish[ROWS-1];
-  assign held = loading || output_hold;
+  assign held   = loading || output_hold;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -263,6 +264,10 @@ module bdn_decompressor_bound_formal
   // that pair was the first of a tile. A row has as many open and waiting
   // tiles as the row above, less the tiles that the lanes between have
   // finished ahead of it.
+  //
+  // Nothing ties the count to the work left. The proofs run k-induction at a
+  // depth of BOUND + 2 instead, so a failing window always reaches back to
+  // the take or hold that restarted the count.
   logic [ROWS-1:0] lane_behind;
   logic [7:0] lanes_behind;
 
@@ -306,6 +311,56 @@ module bdn_decompressor_bound_formal
     if (rst_n) begin
       assert (8'(open_q) == 8'(row_open_q[0]) + lanes_behind);
       if (tracking_q) assert (ahead_q < open_q);
+    end
+  end
+
+  // Without holds the rows run in step. Row r parses what row 0 parsed a
+  // cycle before, and lane r takes a pair r + 2 cycles after row 0 parsed it.
+  if (!HOLDS) begin : g_free
+    logic [ROWS+1:0] parsed_q;
+    logic active_q;
+    logic [PAIR_W-1:0] pair_q;
+    logic [1:0] waiting_first_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        parsed_q        <= '0;
+        active_q        <= 1'b0;
+        pair_q          <= '0;
+        waiting_first_q <= '0;
+      end else begin
+        parsed_q        <= {parsed_q[ROWS:0], g_parse[0].u_parser.active_q};
+        active_q        <= g_parse[0].u_parser.active_q;
+        pair_q          <= g_parse[0].u_parser.pair_q;
+        waiting_first_q <= waiting_q[0];
+      end
+    end
+
+    for (genvar r = 0; r < ROWS; r++) begin : g_row
+      logic [RESIDUAL_COUNT_W-1:0] queued;
+
+      always_comb begin
+        queued = '0;
+        for (int j = 2; j <= r + 1; j++) queued = queued + RESIDUAL_COUNT_W'(parsed_q[j]);
+      end
+
+      always_comb begin
+        if (rst_n) begin
+          if (r == 0) begin
+            assert (g_parse[r].u_parser.pair_valid_s2 == parsed_q[0]);
+            assert (residual_count[r] == RESIDUAL_COUNT_W'(parsed_q[1]));
+            assert (lane_pair_index[r] ==
+                    g_parse[r].u_parser.pair_q - PAIR_W'(parsed_q[0]) - PAIR_W'(parsed_q[1]));
+          end else begin
+            assert (g_parse[r].u_parser.active_q == active_q);
+            assert (g_parse[r].u_parser.pair_q == pair_q);
+            assert (g_parse[r].u_parser.pair_valid_s2 == parsed_q[1]);
+            assert (residual_count[r] == queued);
+            assert (waiting_q[r] == waiting_first_q);
+            assert (wave_q[r] == parsed_q[r+1]);
+          end
+        end
+      end
     end
   end
 
