@@ -170,8 +170,6 @@ The following cases have a rule in the documents but no test or proof yet:
   (mode choice, prefix, CRC, raw and constant records as the assembler builds
   them), which needs both parameterized in tile size, and the same proof for
   tiles back to back and with more than two stall cycles.
-* A full proof of the decompressor's tile time with record load and output
-  holds, and at the 32x4 tile size.
 
 Formal
 ------
@@ -210,3 +208,72 @@ the tile that went in (``assert_round_trip``). The decompressor's checker
 times one tile at a time from the take of its row 0, or from the last cycle in
 which a record load or the output held the unit, to the last pair of its last
 row, and fails past 40 cycles.
+
+The tile time harness in ``dv/formal/decompressor_bound`` builds the lane
+parsers, the residual queues and the reconstruction lanes of the RTL, and
+steers them with its own copy of the tile issue and wavefront control of
+``bdn_decompressor``. The record bits, the sample depth and the times at which
+tiles are issued are free, at most two tiles wait per row, and rows 1 and up
+get a tile one cycle after row 0. While a record load runs, every parser may
+wait for record words in any cycle, and lane 0 may be held at the start of any
+tile as if the output slot were still in use. The harness times one tile,
+chosen freely, from the take of its row 0 or from the last hold to the last
+pair of its last row, as the checker does. Holds may last any number of
+cycles, because the count restarts at each of them, so the proofs need no
+fairness assumption on the load or the output.
+
+The proofs close by k-induction. The harness keeps its own count of the tiles
+that each row has taken and its lane has not yet finished, and asserts these
+invariants:
+
+=======================  ======================================================
+Invariant                Meaning
+=======================  ======================================================
+Pairs in place           Open tiles times the pairs of a row equal the unparsed
+                         pairs, the pair in the parser's second stage, the
+                         queued pairs and the pairs that the lane has rebuilt
+Idle parser              A parser without a tile stands at pair 0
+Queue depth              A residual queue holds at most 7 pairs
+Wavefront                Lane ``r`` stands one pair behind lane ``r - 1`` while
+                         ``wave_q[r]`` is set, and level with it otherwise
+Rows                     Open plus waiting tiles are equal in adjacent rows,
+                         apart from the tile issued to row 1 in the last cycle
+                         and a tile that lane ``r - 1`` has finished ahead of
+                         lane ``r``
+Waiting tiles            At most two per row, the tile issued in the last cycle
+                         included
+Tracked tile             Open, with fewer tiles ahead of it than are open
+Rows in step             Without holds only: row ``r`` parses what row 0 parsed
+                         one cycle before, and lane ``r`` rebuilds a pair
+                         ``r + 2`` cycles after row 0 parsed it
+=======================  ======================================================
+
+No invariant ties the count to the work that is left. The induction depth is
+the bound plus 2 instead, so every window that ends past the bound reaches back
+to the take or the hold at which the count restarted, and from there the
+solver has to find a run from any state that meets the invariants. With the
+bound one lower, every proof below fails its induction step. Every proof runs
+smtbmc with yices, and the times are for one solver process on the CI machine:
+
+======  ===============  =====  ======  ======  =========================
+Tile    Holds            Bound  Depth   Time    Bound reached
+======  ===============  =====  ======  ======  =========================
+4x2     none             4      6       3 s     cover, step 7
+4x2     load, output     10     12      5 s     cover, step 21
+32x4    none             20     22      9 s     cover, step 23
+32x4    load, output     28     30      45 s    bounded run, step 47
+======  ===============  =====  ======  ======  =========================
+
+The sample depth is a free input, so each proof holds at 8 and at 10 bits. The
+smtbmc cover does not reach the 32x4 bound with holds in reasonable time, so it
+was reached once with abc bmc3 and the bound set to 27, which fails at step
+47. That run is not part of ``make formal``. In it the timed tile is taken in
+the last cycle of a load, while lane 3 still has 11 pairs of the tile ahead to
+rebuild and its parser was held with one pair queued. Without holds the rows
+run in step, so the bound is the time that the tile's own 16 pairs take
+through the parser stages and the wavefront.
+
+Without holds the harness never runs a record load, while the decompressor
+loads every tile's record before it parses it, and that load holds the unit.
+The checker therefore has one limit, from the take or the last hold, which is
+the 32x4 bound with holds. Its value of 40 cycles is above the proved 28.
