@@ -261,7 +261,7 @@ module bdn_decompressor_bound_formal
   // Induction strengthening. Every pair of a row's open tiles is unparsed,
   // in the parser's second stage, queued or reconstructed. Lane r is one pair
   // behind lane r-1 while wave_q[r] is set, and it is one tile behind when
-  // that pair was the first of a tile. A row has as many open and waiting
+  // that pair is the last of a tile. A row has as many open and waiting
   // tiles as the row above, less the tiles that the lanes between have
   // finished ahead of it.
   //
