@@ -98,7 +98,8 @@ def load_spec(entry):
                              entry["luma_sectors"], tuple(entry["reference_bases"]), tuple(entry["target_bases"]),
                              sectors, target_sectors, entry["exact_writes"], faulted,
                              tuple(entry["hit_latency"]) if entry.get("hit_latency") else None,
-                             decode_faulted=decoded, verify=verify)
+                             decode_faulted=decoded, verify=verify,
+                             settle_expect=tuple(tuple(tile) for tile in entry.get("settle_expect", [])))
 
 
 def main(argv=None):

@@ -265,7 +265,7 @@ def rule_address(kind, bases, row, col):
     """DRAM address a rule matches: a record slot (R, W, E), a header row read
     (RH), the header line of a miss header read or a header line write (RM,
     WH)."""
-    if kind in ("R", "W", "E"):
+    if kind in ("R", "W", "E", "WT"):
         return dram.slot_address(bases, row, col)
     if kind == "RH":
         return dram.header_address(bases, row, 0)
@@ -331,7 +331,8 @@ def directed_lines(job, index, folder, traffic, seed, previous):
         plane, row, col = rule["tile"]
         bases = target_bases if rule["kind"][0] == "W" else reference_bases
         address = rule_address(rule["kind"], bases[plane], row, col)
-        lines.append("dram_rule {} {:x} {} {} {}".format(rule["kind"][0], address, rule.get("nth", 1),
+        kind = "WT" if rule["kind"] == "WT" else rule["kind"][0]
+        lines.append("dram_rule {} {:x} {} {} {}".format(kind, address, rule.get("nth", 1),
                                                         rule.get("resp", 0), rule["latency"]))
         write_timeout = job.get("timeouts", [4000, 4000])[1]
         if rule["kind"] == "W" and (rule.get("resp", 0) != 0 or rule["latency"] > write_timeout):
@@ -492,9 +493,11 @@ def tiering_entry(job, index, folder, previous, out):
                          ("luma_header", "chroma_header", "luma_data", "chroma_data")],
         "reference_image": reference_image,
         "target_image": expect_file(job, folder),
-        "exact_writes": "edits" not in job and not any(r["kind"] == "W" for r in job.get("dram_rules", [])),
+        "exact_writes": job.get("exact_writes", "edits" not in job and
+                                not any(r["kind"] == "W" for r in job.get("dram_rules", []))),
         "faulted": sorted(faulted),
         "hit_latency": job.get("check_hit_latency"),
+        "settle_expect": job.get("settle_expect", []),
     }
 
 

@@ -56,6 +56,7 @@ class bdn_tb_codec;
   bdn_tb_txn                          ar_txn;
   bit                                 job_started;
   bit                                 probe_after_last;
+  int                                 probe_after_job;
   bit                                 paused;
   bit                                 switch_at_once;
 
@@ -70,6 +71,7 @@ class bdn_tb_codec;
     wvalid_pct = 100;
     released = -1;
     probe_after_last = 1'b0;
+    probe_after_job = -1;
     paused = 1'b0;
     switch_at_once = 1'b0;
     reset();
@@ -256,6 +258,10 @@ class bdn_tb_codec;
       if (jobs.size() == 0 && probe_after_last) begin
         // The probe belongs to the next frame, so it carries the other parity
         probe_after_last = 1'b0;
+        probe(job.depth10, !job.parity);
+      end else if (probe_after_job == job.index) begin
+        // The next frame's first accesses, ahead of the next job's own
+        probe_after_job = -1;
         probe(job.depth10, !job.parity);
       end
       job = current();

@@ -257,6 +257,7 @@ class bdn_tb_directed extends bdn_tb_env;
         faults++;
         cause_records[entry[27:24]]++;
         if (match_fault(entry)) continue;
+        if (late_write_fault(entry)) continue;
         if (tolerated_tag(int'(entry[23:16]))) begin
           tolerated++;
           $display(
@@ -779,8 +780,145 @@ class bdn_tb_directed extends bdn_tb_env;
             ));
   endtask
 
+
+  // Frame parity
+
+  task automatic wait_codec_quiet();
+    while (codec.aw_busy || codec.w_queue.size() > 0 || codec.ar_busy ||
+           collector.reads.size() > 0 || collector.writes.size() > 0) begin
+      service_irq();
+      @(posedge vif.clk);
+    end
+  endtask
+
+  // A write and a read of the other parity while the frame is still being
+  // written, then the next job armed with the same parity as the running
+  // one and a write and a read of the other parity presented right after
+  // the running job's last write response. All four must be refused
+  // without a fault record, and the frames must match the model.
+  task automatic run_parity();
+    bit [31:0] status;
+    bdn_tb_job_desc first;
+    first = cfg.jobs[0];
+    setup();
+    start_job(first, 1'b1);
+
+    while (dram.write_bursts < 24) @(posedge vif.clk);
+    codec.paused = 1'b1;
+    wait_codec_quiet();
+    $display("[tb] write and read of the other parity at cycle %0d, %0d DRAM writes so far", cycle,
+             dram.write_bursts);
+    codec.probe(first.depth10, !first.frame_parity);
+    illegal_reads++;
+    refused_writes++;
+    wait_codec_quiet();
+    expect_read(12'h02C, 32'(refused_writes), "REFUSED_WRITES after a write of the other parity");
+    expect_read(12'h028, 32'(illegal_reads), "ILLEGAL_READS after a read of the other parity");
+    apb.read(12'h008, status);
+    if (status[2:0] != 3'b001)
+      error($sformatf("STATUS %08h after the other parity mid-frame, active expected", status));
+    codec.paused = 1'b0;
+
+    if (cfg.jobs[1].frame_parity != first.frame_parity)
+      error("the second job must have the first one's parity");
+    codec.probe_after_job = first.index;
+    start_job(cfg.jobs[1], 1'b0);
+    illegal_reads++;
+    refused_writes++;
+    finish_job(first);
+    for (int k = 1; k < cfg.jobs.size(); k++) begin
+      finish_job(cfg.jobs[k]);
+      if (k + 1 < cfg.jobs.size()) start_job(cfg.jobs[k+1], 1'b1);
+    end
+    expect_read(12'h02C, 32'(refused_writes), "REFUSED_WRITES at the end");
+    finish();
+  endtask
+
+  // Shadow rewritten while armed: a decoy descriptor is armed behind the
+  // running job and then overwritten, and the job that starts must be the
+  // one written last
+  task automatic run_shadow_rewrite();
+    bit              [31:0] status;
+    bit              [31:0] value;
+    bdn_tb_job_desc         next;
+    bdn_tb_job_desc         decoy;
+    bdn_tb_codec_job        job;
+    bdn_tb_job_stats        stats;
+    setup();
+    start_job(cfg.jobs[0], 1'b1);
+    next = cfg.jobs[1];
+    decoy = new next;
+    decoy.target_tag = (next.target_tag + 100) % 256;
+    decoy.reference_tag = (next.reference_tag + 50) % 256;
+    decoy.target_set = 7;
+    decoy.reference_set = 8;
+    decoy.width_tiles = next.width_tiles / 2;
+    decoy.window_rows[0] = 1;
+    decoy.trailing_rows[0] = 0;
+    decoy.conceal[0] = next.conceal[0] ^ 1;
+    decoy.write_timeout = next.write_timeout + 1000;
+    decoy.conceal_slverr = !next.conceal_slverr;
+    clocks(200);
+    write_descriptor(decoy);
+    apb.write(12'h004, 32'h1);
+    apb.read(12'h008, status);
+    if (status[1:0] != 2'b11)
+      error($sformatf("STATUS %08h after arming the decoy, a running job and an armed shadow expected",
+                      status));
+
+    foreach (next.faults[i]) expected_faults.push_back(next.faults[i]);
+    for (int plane = 0; plane < 2; plane++)
+      dram.watch(cfg.set_bases[next.target_set][plane], cfg.set_bases[next.target_set][2+plane],
+                 next.write_timeout);
+    write_descriptor(next);
+    trace.mark("arm", next.index, cycle);
+    apb.read(12'h008, status);
+    if (status[1:0] != 2'b11)
+      error($sformatf("STATUS %08h after rewriting the armed shadow, still armed expected", status));
+    for (int offset = 'h40; offset <= 'h7C; offset += 4) begin
+      if (offset == 'h5C) continue;
+      apb.read(12'(offset), value);
+      if (value != shadow_value(next, offset))
+        error($sformatf("shadow %03h reads %08h after the rewrite, %08h written", offset, value,
+                        shadow_value(next, offset)));
+    end
+    job = make_job(next);
+    codec.add_job(job);
+    codec.released = next.index;
+    stats = collector.job(next.index);
+    stats.latency_limit = next.check_latency_max;
+
+    finish_job(cfg.jobs[0]);
+    wait_status(32'h3, 32'h1, "rewritten job active");
+    check_active_copy(next);
+    for (int k = 1; k < cfg.jobs.size(); k++) begin
+      finish_job(cfg.jobs[k]);
+      if (k + 1 < cfg.jobs.size()) start_job(cfg.jobs[k+1], 1'b1);
+    end
+    finish();
+  endtask
+
+  // Fault log drained by the handler while records stream into it. Every
+  // faulted tile must be either read from the log or counted in
+  // FAULT_OVERFLOW, and the log must have been full at least once.
+  task automatic reconcile_log();
+    bit [31:0] overflow;
+    int        lost;
+    service_irq();
+    apb.read(12'h01C, overflow);
+    lost = expected_faults.size();
+    $display("[tb] log race: %0d records read, %0d lost to overflow, %0d expected faults not read",
+             faults, overflow, lost);
+    if (int'(overflow) != lost)
+      error($sformatf("FAULT_OVERFLOW %0d, but %0d expected faults were never read", overflow, lost));
+    if (overflow == 0) error("the fault log never overflowed, so the race was not exercised");
+    expected_faults.delete();
+    expected_overflow = int'(overflow);
+  endtask
+
   virtual task automatic final_checks();
     if (log_held) drain_held_log();
+    if (cfg.scenario == "log_race") reconcile_log();
     if (cfg.scenario == "counters" || (cfg.scenario_args.size() > 3 && cfg.scenario_args[3] != 0))
       check_counters();
     super.final_checks();
@@ -806,7 +944,9 @@ class bdn_tb_directed extends bdn_tb_env;
         run_registers();
         run_shadow();
       end
-      "counters", "backlog", "stale": begin
+      "parity": run_parity();
+      "shadow_rewrite": run_shadow_rewrite();
+      "counters", "backlog", "stale", "log_race": begin
         setup();
         start_job(cfg.jobs[0], 1'b1);
         foreach (cfg.jobs[k]) begin

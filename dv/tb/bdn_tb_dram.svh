@@ -22,6 +22,7 @@ class bdn_tb_dram_txn;
   longint       issued;
   bit     [1:0] resp;
   bit           drop;
+  bit           late_taken;
 endclass
 
 typedef struct {
@@ -48,6 +49,20 @@ class bdn_tb_dram;
   bit                                         slot_acked_beats[longint][int];
   int                                         early_headers;
   int                                         write_seq;
+
+  // Write timeouts: the shortest of the jobs so far, the slots whose writes
+  // were answered past it (each may be logged as a timeout once), and the
+  // cycle of each slot's newest write
+  int                                         write_timeout;
+  int                                         late_writes[longint];
+  longint                                     slot_issued[longint];
+  int                                         late_responses;
+  int                                         overlap_errors;
+
+  // Write ID traps (rule kind WT, see trap_write), one state per rule
+  int                                         trap_state[int];
+  bdn_tb_dram_txn                             trap_held[int];
+  longint                                     required_late[$];
   int                                         order_errors;
   bdn_tb_dram_txn                             b_current;
 
@@ -110,6 +125,9 @@ class bdn_tb_dram;
     write_seq = 0;
     order_errors = 0;
     early_headers = 0;
+    write_timeout = 0;
+    late_responses = 0;
+    overlap_errors = 0;
     reset();
   endfunction
 
@@ -172,9 +190,134 @@ class bdn_tb_dram;
     end
   endfunction
 
-  function void watch(longint header_base, longint data_base);
+  // A job's headers may only rely on OKAYs of its own writes, so the slots
+  // of its target buffer forget older OKAYs when it is armed. A buffer that
+  // still has a write in flight keeps them, to avoid a false order error.
+  function void watch(longint header_base, longint data_base, int timeout = 0);
+    bit     busy;
+    longint slots[$];
     header_bases.push_back(header_base);
     data_bases.push_back(data_base);
+    if (timeout > 0 && (write_timeout == 0 || timeout < write_timeout)) write_timeout = timeout;
+    busy = b_busy && b_current != null && in_span(b_current.addr, data_base);
+    foreach (b_pending[i]) if (in_span(b_pending[i].addr, data_base)) busy = 1'b1;
+    foreach (aw_queue[i]) if (in_span(aw_queue[i].addr, data_base)) busy = 1'b1;
+    if (busy) begin
+      $display("[tb] dram: buffer at %010h armed with writes in flight, its earlier OKAYs are kept",
+               data_base);
+      return;
+    end
+    foreach (slot_acked_beats[slot]) if (in_span(slot, data_base)) slots.push_back(slot);
+    foreach (slots[i]) slot_acked_beats.delete(slots[i]);
+  endfunction
+
+  function bit in_span(longint addr, longint data_base);
+    return addr >= data_base && addr < data_base + 512 * 16384;
+  endfunction
+
+  // A second write of a slot must wait for the first one's response, unless
+  // the first has timed out
+  function void check_overlap(bdn_tb_dram_txn txn);
+    bdn_tb_dram_txn open[$];
+    foreach (b_pending[i]) if (b_pending[i].addr == txn.addr) open.push_back(b_pending[i]);
+    foreach (aw_queue[i]) if (aw_queue[i] != txn && aw_queue[i].addr == txn.addr) open.push_back(aw_queue[i]);
+    if (b_busy && b_current != null && b_current.addr == txn.addr && !(vif.bvalid && vif.bready))
+      open.push_back(b_current);
+    foreach (open[i]) begin
+      if (write_timeout > 0 && now - open[i].issued >= longint'(write_timeout)) continue;
+      overlap_errors++;
+      error($sformatf(
+            "record write id %0d at %010h issued at cycle %0d while the write of id %0d issued at cycle %0d is unanswered and inside the write timeout",
+            txn.id,
+            txn.addr,
+            now,
+            open[i].id,
+            open[i].issued
+            ));
+    end
+  endfunction
+
+  // A trap makes a write ID come back while an earlier write of that ID is
+  // still unanswered. The first write of the rule's slot (the nth) is held
+  // with the rule's response. Once it has been held for two write timeouts,
+  // the next write with the other generation of its ID is answered with
+  // SLVERR after the rule's latency, so it times out as well. When the
+  // held write's ID is issued again, the held response is sent 40 cycles
+  // after that write's data, ahead of the new write's own response as AXI
+  // orders them. Both trapped slots must log a write timeout.
+  function void trap_write(bdn_tb_dram_txn txn, int count);
+    foreach (rules[i]) begin
+      bdn_tb_dram_txn held;
+      if (rules[i].kind != "WT") continue;
+      if (!trap_state.exists(i)) trap_state[i] = 0;
+      held = trap_held.exists(i) ? trap_held[i] : null;
+      if (trap_state[i] == 0 && txn.addr == rules[i].addr && count == rules[i].nth) begin
+        txn.ready = now + 40 * longint'(write_timeout > 0 ? write_timeout : 1000);
+        txn.resp = 2'(rules[i].resp);
+        trap_held[i] = txn;
+        trap_state[i] = 1;
+        required_late.push_back(txn.addr);
+        $display("[tb] dram: trap holds id %0d at %010h with resp %0d (cycle %0d)", txn.id, txn.addr,
+                 rules[i].resp, now);
+      end else if (trap_state[i] == 1 && txn.id == (held.id ^ 1) && txn.addr != held.addr &&
+                   now - held.issued >= 2 * longint'(write_timeout)) begin
+        txn.ready = now + longint'(rules[i].latency);
+        txn.resp = 2'b10;
+        trap_state[i] = 2;
+        required_late.push_back(txn.addr);
+        $display("[tb] dram: trap answers id %0d at %010h with SLVERR after %0d cycles (cycle %0d)",
+                 txn.id, txn.addr, rules[i].latency, now);
+      end else if (trap_state[i] >= 1 && trap_state[i] < 3 && txn.id == held.id && txn != held) begin
+        held.ready = now + 40;
+        trap_state[i] = 3;
+        $display(
+            "[tb] dram: trap sees id %0d again at %010h (cycle %0d), the held response of %010h issued at cycle %0d goes out at cycle %0d",
+            txn.id, txn.addr, now, held.addr, held.issued, held.ready);
+      end
+    end
+  endfunction
+
+  // A write answered this late may have timed out in the block
+  function void note_response(bdn_tb_dram_txn txn, bit dropped);
+    longint age;
+    string  waiting;
+    age = now - txn.issued;
+    if (!is_record_slot(txn.addr) || write_timeout == 0) return;
+    if (!dropped && age < longint'(write_timeout) - 8) return;
+    if (!txn.late_taken) begin
+      if (late_writes.exists(txn.addr)) late_writes[txn.addr]++;
+      else late_writes[txn.addr] = 1;
+    end
+    if (dropped) return;
+    late_responses++;
+    waiting = "";
+    foreach (b_pending[i])
+    if (b_pending[i].id == txn.id)
+      waiting = {
+        waiting, $sformatf(" %010h (issued at cycle %0d)", b_pending[i].addr, b_pending[i].issued)
+      };
+    $display(
+        "[tb] dram: response %0d of id %0d for %010h sent at cycle %0d, %0d cycles after its address; same id waiting:%s",
+        txn.resp, txn.id, txn.addr, now, age, waiting == "" ? " none" : waiting);
+  endfunction
+
+  // Takes one allowance of a timeout record for a slot: a write of the slot
+  // answered late or dropped, or one still unanswered past the timeout
+  function bit take_late(longint slot);
+    bdn_tb_dram_txn open[$];
+    if (late_writes.exists(slot) && late_writes[slot] > 0) begin
+      late_writes[slot]--;
+      return 1'b1;
+    end
+    open = b_pending;
+    if (b_busy && b_current != null) open.push_back(b_current);
+    foreach (open[i]) begin
+      if (open[i].addr != slot || open[i].late_taken || write_timeout == 0) continue;
+      if (now - open[i].issued < longint'(write_timeout) - 8) continue;
+      open[i].late_taken = 1'b1;
+      return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   function bit is_record_slot(longint addr);
@@ -277,6 +420,7 @@ class bdn_tb_dram;
       txn.beats_done = 0;
       txn.issued = now;
       check_burst("AW", txn.id, txn.addr, txn.len, int'(vif.awsize), int'(vif.awburst));
+      if (is_record_slot(txn.addr)) check_overlap(txn);
       aw_queue.push_back(txn);
       write_bursts++;
     end
@@ -317,8 +461,11 @@ class bdn_tb_dram;
         if (write_bursts_at.exists(txn.addr)) write_bursts_at[txn.addr]++;
         else write_bursts_at[txn.addr] = 1;
         apply_rules("W", txn, write_bursts_at[txn.addr]);
-        if (txn.drop || (write_drop_pct > 0 && rng.percent(write_drop_pct))) dropped++;
-        else b_pending.push_back(txn);
+        trap_write(txn, write_bursts_at[txn.addr]);
+        if (txn.drop || (write_drop_pct > 0 && rng.percent(write_drop_pct))) begin
+          dropped++;
+          note_response(txn, 1'b1);
+        end else b_pending.push_back(txn);
       end
     end
 
@@ -341,6 +488,7 @@ class bdn_tb_dram;
         vif.bresp <= b_pending[index].resp;
         b_pending.delete(index);
         b_busy = 1'b1;
+        note_response(b_current, 1'b0);
       end
     end
     vif.bvalid <= b_busy;

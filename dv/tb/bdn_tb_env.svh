@@ -23,6 +23,8 @@ class bdn_tb_env;
   bdn_tb_fault_t          expected_faults   [$];
   // Causes logged per "tag/plane/row/col"
   int                     logged            [string] [$];
+  // Write timeout records taken by slot, recovered ones only
+  int                     late_recovered    [longint];
 
   function new(virtual bdn_tb_apb_if apb_vif, virtual bdn_tb_axi_if #(32, 6, 128) codec_vif,
                virtual bdn_tb_axi_if #(40, 6, 128) dram_vif, virtual bdn_tb_reset_if reset_vif,
@@ -353,6 +355,26 @@ class bdn_tb_env;
     return 1'b0;
   endfunction
 
+  // A write timeout of a tile whose write the DRAM model answered past the
+  // write timeout, or not yet, is the block's right whatever the case lists
+  function bit late_write_fault(bit [31:0] entry);
+    if (int'(entry[27:24]) != 10) return 1'b0;
+    foreach (cfg.jobs[i]) begin
+      longint slot;
+      if (cfg.jobs[i].target_tag != int'(entry[23:16])) continue;
+      slot = cfg.set_bases[cfg.jobs[i].target_set][2+int'(entry[15])] +
+          longint'(entry[14:6]) * 16384 + longint'(entry[5:0]) * 256;
+      if (dram.take_late(slot)) begin
+        if (entry[28]) late_recovered[slot] = 1;
+        $display(
+            "[tb] fault logged for a write answered past the write timeout at cycle %0d: plane %0d row %0d col %0d tag %0d recovered %0d",
+            cycle, entry[15], entry[14:6], entry[5:0], entry[23:16], entry[28]);
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // Injected fault of a tile, by its tag, for the error messages
   function string fault_note(int tag, int plane, int row, int col);
     return collector.noted($sformatf("t%0d/%0d/%0d/%0d", tag, plane, row, col));
@@ -375,6 +397,7 @@ class bdn_tb_env;
         key = $sformatf("t%0d/%0d/%0d/%0d", entry[23:16], entry[15], entry[14:6], entry[5:0]);
         logged[key].push_back(int'(entry[27:24]));
         if (match_fault(entry)) continue;
+        if (late_write_fault(entry)) continue;
         if (int'(entry[27:24]) == allowed_cause) begin
           allowed_faults++;
           $display("[tb] fault logged as expected: plane %0d row %0d col %0d cause %0d", entry[15],
@@ -447,7 +470,8 @@ class bdn_tb_env;
     wait_status(32'h2, 32'h0, "shadow free");
     foreach (desc.faults[i]) expected_faults.push_back(desc.faults[i]);
     for (int plane = 0; plane < 2; plane++)
-      dram.watch(cfg.set_bases[desc.target_set][plane], cfg.set_bases[desc.target_set][2+plane]);
+      dram.watch(cfg.set_bases[desc.target_set][plane], cfg.set_bases[desc.target_set][2+plane],
+                 desc.write_timeout);
     write_descriptor(desc);
     apb.write(12'h004, 32'h1);
     trace.mark("arm", desc.index, cycle);
@@ -590,6 +614,12 @@ class bdn_tb_env;
                 expected_faults[i].col_low
             )
             ));
+    foreach (dram.required_late[i])
+      if (!late_recovered.exists(dram.required_late[i]))
+        error($sformatf(
+              "record write at %010h held past the write timeout, but no recovered write_timeout record for it",
+              dram.required_late[i]
+              ));
     apb.read(12'h028, value);
     if (value != illegal_reads)
       error($sformatf("ILLEGAL_READS %0d, %0d expected", value, illegal_reads));

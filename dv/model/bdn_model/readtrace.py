@@ -99,6 +99,7 @@ class JobSpec:
     hit_latency: tuple = None
     decode_faulted: set = field(default_factory=set)
     verify: dict = field(default_factory=dict)
+    settle_expect: tuple = ()
     model: tiering.JobTiering = None
     start: int = 0
     end: int = 0
@@ -376,7 +377,7 @@ class Checker:
                                f"cycle {cycle}, its region has {model.region[plane]}")
                     break
 
-        self.check_settle(spec, model, requests, by_tile)
+        self.check_settle(spec, model, requests, by_tile, [a for a in reads if a.kind == "header_row"])
         if spec.hit_latency:
             landed = {tile: fill.cycle for fill, tile, _ in fills}
             self.check_hit_latency(spec, codec, landed, resident)
@@ -387,13 +388,17 @@ class Checker:
             f"{len(fills)} fills, {misses} record reads beyond the fills, {spec.settle_checks} pauses long "
             "enough to check the fill")
 
-    def check_settle(self, spec, model, requests, by_tile):
+    def check_settle(self, spec, model, requests, by_tile, header_reads):
         """After a codec pause long enough, every tile of the window that
         fits in the region has been read."""
         name = f"job {spec.index}"
         replay = tiering.JobTiering(spec.width_tiles, spec.height_rows, spec.window, spec.luma_sectors, spec.sectors)
         edges = [spec.first_cycle] + [cycle for _, cycle in requests] + [None]
         checked = 0
+        applied = {}
+        header_rows = {}
+        for access in header_reads:
+            header_rows.setdefault((access.plane, access.row), []).append(access.cycle)
         for index in range(len(edges) - 1):
             if index > 0:
                 replay.request(*requests[index - 1][0])
@@ -410,6 +415,7 @@ class Checker:
                 if end - start < self.settle_base + max(2 * beats, issue):
                     continue
                 checked += 1
+                applied[(index, plane)] = (start, end, sorted({tile[1] for tile in replay.fill_prefix(plane)}))
                 missing = [tile for tile in tiles
                            if not any(a.cycle < end for a in by_tile.get(tile, []))]
                 if missing:
@@ -417,6 +423,29 @@ class Checker:
                                f"the plane {plane} window at row {replay.windows[plane].first} were never read, "
                                f"first {missing[0]}")
         spec.settle_checks = checked
+
+        # Pauses that the case names must be long enough for the rule, and
+        # the header rows of the filled rows must be read within them
+        for plane, row, col in spec.settle_expect:
+            tile = (plane, row, col)
+            index = next((k for k, (requested, _) in enumerate(requests) if requested == tile), None)
+            if index is None:
+                self.error(f"{name}: no request of tile {tile}, which the case names for a pause")
+                continue
+            start = requests[index][1]
+            end = requests[index + 1][1] if index + 1 < len(requests) else None
+            if (index + 1, plane) not in applied:
+                length = "no later request" if end is None else f"{end - start} cycles"
+                self.error(f"{name}: the pause after the request of tile {tile} at cycle {start} ({length}) "
+                           "is too short for the pause rule, so the fill was not checked")
+                continue
+            _, _, rows = applied[(index + 1, plane)]
+            for filled in rows:
+                if not any(cycle < end for cycle in header_rows.get((plane, filled), [])):
+                    self.error(f"{name}: header row {(plane, filled)} not read by the end of the pause after "
+                               f"the request of tile {tile} (cycles {start} to {end})")
+            self.notes.append(f"{name}: pause after the request of tile {tile} from cycle {start} to {end} "
+                              f"checked, rows {rows} of plane {plane} filled")
 
     def check_hit_latency(self, spec, codec, landed, resident):
         """First-beat latency of the reads that the model knows are ring hits:
