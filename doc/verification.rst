@@ -108,6 +108,19 @@ Test                    What it checks
 ``advance_queue``       Window advances with reads queued behind them
 ``intra_skip``          A skip far down a 64x2048 frame, then ring hits again,
                         with their first-beat latency
+``pause_header_row``    A read that moves the chroma window onto row 5 followed
+                        by a codec pause, in which the row's header row and the
+                        window's fills must be read, at both depths and with
+                        failing header rows
+``late_write_reuse``    Record write responses held until their write ID is
+                        issued again, answered with OKAY, with SLVERR and across
+                        a job switch, which must not be taken for the new write
+``parity_cross``        Accesses of the other parity while the frame is written,
+                        and right after it with the next job armed at the same
+                        parity, all refused with no fault record
+``shadow_rewrite``      The shadow rewritten while armed behind a running job
+``fault_log_race``      A fault log drained by the handler while 384 records
+                        stream in, with every tile read or counted as lost
 ``perf_p010``           A 1920x1088 P010 frame with DRAM latency 100 to 250
 ``campaign_ci``         300 injected faults over full jobs (corrupt records and
                         headers, error, dropped and late responses, ring

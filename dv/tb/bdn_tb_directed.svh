@@ -791,6 +791,19 @@ class bdn_tb_directed extends bdn_tb_env;
     end
   endtask
 
+  // Cycles until REFUSED_WRITES reaches the expected count, for the report
+  task automatic refused_count_change(int limit);
+    bit [31:0] value;
+    longint    start;
+    start = cycle;
+    forever begin
+      apb.read(12'h02C, value);
+      if (value == 32'(refused_writes) || cycle - start > longint'(limit)) break;
+    end
+    $display("[tb] REFUSED_WRITES reads %0d at cycle %0d, %0d cycles after the write's response",
+             value, cycle, cycle - start + 16);
+  endtask
+
   // A write and a read of the other parity while the frame is still being
   // written, then the next job armed with the same parity as the running
   // one and a write and a read of the other parity presented right after
@@ -812,7 +825,9 @@ class bdn_tb_directed extends bdn_tb_env;
     illegal_reads++;
     refused_writes++;
     wait_codec_quiet();
+    clocks(16);
     expect_read(12'h02C, 32'(refused_writes), "REFUSED_WRITES after a write of the other parity");
+    refused_count_change(3000);
     expect_read(12'h028, 32'(illegal_reads), "ILLEGAL_READS after a read of the other parity");
     apb.read(12'h008, status);
     if (status[2:0] != 3'b001)

@@ -252,7 +252,7 @@ class bdn_tb_dram;
       if (!trap_state.exists(i)) trap_state[i] = 0;
       held = trap_held.exists(i) ? trap_held[i] : null;
       if (trap_state[i] == 0 && txn.addr == rules[i].addr && count == rules[i].nth) begin
-        txn.ready = now + 40 * longint'(write_timeout > 0 ? write_timeout : 1000);
+        txn.ready = now + 40 * (write_timeout > 0 ? longint'(write_timeout) : 64'd1000);
         txn.resp = 2'(rules[i].resp);
         trap_held[i] = txn;
         trap_state[i] = 1;

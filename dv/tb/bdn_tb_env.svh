@@ -349,6 +349,7 @@ class bdn_tb_env;
             "[tb] fault logged as expected at cycle %0d: plane %0d row %0d col %0d tag %0d cause %0d recovered %0d",
             cycle, entry[15], entry[14:6], entry[5:0], entry[23:16], entry[27:24], entry[28]);
         expected_faults.delete(i);
+        if (int'(entry[27:24]) >= 9 && int'(entry[27:24]) <= 11 && !entry[28]) first_attempt_pending(entry);
         return 1'b1;
       end
     end
@@ -373,6 +374,27 @@ class bdn_tb_env;
       end
     end
     return 1'b0;
+  endfunction
+
+  // The record of a write's second failed attempt must come after its
+  // first attempt's
+  function void first_attempt_pending(bit [31:0] entry);
+    foreach (expected_faults[i]) begin
+      bdn_tb_fault_t fault;
+      fault = expected_faults[i];
+      if (int'(entry[15]) == fault.plane && int'(entry[14:6]) == fault.row &&
+          int'(entry[5:0]) >= fault.col_low && int'(entry[5:0]) <= fault.col_high &&
+          int'(entry[23:16]) == fault.tag && fault.cause >= 9 && fault.cause <= 11 &&
+          fault.recovered == 1)
+        error($sformatf(
+              "fault of the second attempt logged before the first: plane %0d row %0d col %0d tag %0d cause %0d",
+              entry[15],
+              entry[14:6],
+              entry[5:0],
+              entry[23:16],
+              entry[27:24]
+              ));
+    end
   endfunction
 
   // Injected fault of a tile, by its tag, for the error messages

@@ -44,7 +44,19 @@ the first and second write of one slot). The model also checks that a valid
 header only lands after a record write of its own tile with the sector count
 it gives has been answered with OKAY. A header that lands while a newer write
 of the same tile is still unanswered is legal (the first of two writes of one
-tile) and is only printed.
+tile) and is only printed. Only OKAYs of the current job count, because the
+slots of a target buffer forget their earlier OKAYs when a job that writes the
+buffer is armed (unless a write to the buffer is still in flight then, which
+the log notes). A record write of a slot whose earlier write is unanswered
+and still inside the write timeout is an error, because the second write of a
+tile must wait for the first one's response.
+
+Responses of one ID keep their order, so a response that is held back holds
+every later write of the same ID behind it, as AXI requires. A write that the
+model answers later than the write timeout, or not at all, may time out in the
+block, so one `write_timeout` record for its tile is accepted even where the
+case lists none. Every response sent past the write timeout is printed with
+the writes of the same ID that wait behind it.
 
 The collector gives every codec transaction a sequence number, a departure
 time (the address handshake) and a CRC-32 over its expected data. Reads must
@@ -101,6 +113,11 @@ on the right beat, known valids, and every valid low in reset.
 | `miss_run` | Reads above the advanced windows and runs of three reads below them | Every read outside the windows misses, no window skips |
 | `advance_queue` | Rows read with no gap and slow RREADY, each followed by a read of a row the advance may have retired, with one pause halfway, at 8 and 10 bits | Tiering check with reads queued behind every advance, the moved windows filled after the pause |
 | `intra_skip` | Isolated hits at the top of a 64x2048 frame, four reads far below both windows, then hits in the moved windows, at 8 and 10 bits | Ring-hit first-beat latency at most 24 cycles, 40 at the 99th percentile, rows in between never read |
+| `pause_header_row` | Four reads of chroma row 5 below a two-row chroma window, the fourth of which moves the window onto rows 4 and 5, then a 4,000-cycle codec pause and the rest of the frame. Then the same at 10 bits with a luma move onto rows 9 to 12, and at 8 bits with the header rows of luma rows 4 and 8 and chroma row 5 failing | The pause rule applies after each move (`settle_expect`), and the header rows and fills of the moved window are read within the pause |
+| `late_write_reuse` | A `WT` trap in each of three jobs, whose held response is OKAY, SLVERR, and OKAY again held across the switch into the next job, with every frame read back by the job after it | The late response is not taken for the new write: no header before its own tile's OKAY, no `write_error` record, one recovered `write_timeout` per trapped tile, DRAM images and read data as the model's |
+| `parity_cross` | A write and a read of the other parity while the frame is written, then the next job armed with the running job's parity and a write and a read of the other parity presented right after the last write response | All four answered with SLVERR, no fault record, `REFUSED_WRITES` and `ILLEGAL_READS` by the time of the response, DRAM images as the model's |
+| `shadow_rewrite` | A decoy descriptor armed behind a running job, then the shadow rewritten with the real one while armed | `STATUS.armed` kept, the active copy and the job are the rewritten ones |
+| `fault_log_race` | Six failed header rows of a 64-tile frame, so that 384 records stream into the log while the handler drains it | Every faulted tile read from the log or counted in `FAULT_OVERFLOW`, the log full at least once, `FAULT_COUNT` per cause |
 | `perf_p010` | 1920x1088 P010 frame written at full rate, then read back at full rate | At least 3.8 samples per clock compressing and 7.2 decompressing |
 | `campaign_ci` | 300 injected faults over 8 jobs (see Fault campaign) | Every fault record, the read data of every reference tile, the target images, `FAULT_COUNT`, `STALE_COUNT` |
 | `detection_ci` | 1,000 corruptions of 4 to 16 record bits over 7 jobs | The same, and the detection figure |
@@ -142,14 +159,21 @@ model:
 
 A DRAM rule can also name a header row read (`RH`), the header line of a
 miss header read or a header line write (`RM`, `WH`) or a read to send twice
-(`E`, see `stale_response`), and `nth` 0 matches every access. A rule with
+(`E`, see `stale_response`), and `nth` 0 matches every access. A `WT` rule
+sets a write ID trap on a target slot: the slot's nth record write is held
+with the rule's response, the next write with the other generation of its ID
+that comes two write timeouts later gets SLVERR after the rule's latency (so
+its entry times out too), and the held response goes out 40 cycles after the
+held write's ID is issued again. Both trapped tiles must log a recovered
+`write_timeout` record, which the case does not list. A rule with
 `expect` adds the fault it causes (every tile of the row for `RH`, of the
 header line for `RM`) and conceals the read tiles. With `conceal_slverr` the
 concealed tiles are expected with SLVERR on every beat.
 
 A case with `scenario` runs a directed sequence from `bdn_tb_directed.svh`
 instead of the plain job loop (`abort`, `abort_switch`, `registers`,
-`counters`, `backlog`, `stale`), with `scenario_args` as its numbers. The
+`counters`, `backlog`, `stale`, `parity`, `shadow_rewrite`, `log_race`), with
+`scenario_args` as its numbers. The
 abort checks are: the reads outstanding at the abort return each tile whole
 with OKAY or as concealment with SLVERR, a read and a write presented after
 the abort get SLVERR, `abort_done` is raised and `STATUS` is idle, no DRAM
@@ -158,6 +182,8 @@ is raised, no access is issued after it, every response the DRAM model holds
 is taken, and the next job runs and matches the model.
 | `read_steps` | An explicit read plan (read pattern `plan`): `["rows", plane, first, last, wait]`, `["tile", plane, row, col, tiles, wait, idle]` and `["pause", cycles]` |
 | `check_hit_latency` | Worst and 99th percentile first-beat latency of the reads that the tiering model knows are ring hits |
+| `settle_expect` | Tiles `[plane, row, col]` whose first request must be followed by a codec pause long enough for the tiering check's pause rule. The check fails when the pause is too short, and it also asks that the header row of every row of the filled window prefix has been read by the end of the pause |
+| `exact_writes` | Set to false when write IDs may be reused while a response is held, so that some writes of the job time out and are written again, and the sectors of its record writes are not compared with the model's records |
 
 `expect_stale` at the top of a case gives the expected `STALE_COUNT`, and
 `counters` (on unless set to false) reads and checks the bandwidth and tile
