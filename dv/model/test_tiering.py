@@ -288,6 +288,28 @@ class CheckerTest(unittest.TestCase):
         trace.done()
         self.assertEqual(trace.check(), [])
 
+    def test_named_pause(self):
+        def paused(gap, header=True):
+            trace = TraceBuilder()
+            trace.fill_window(0, range(4))
+            trace.fill_window(1, range(2))
+            trace.request(0, 3, 0)
+            if header:
+                trace.header_row(0, 4)
+                trace.header_row(0, 5)
+            for row in (4, 5):
+                for col in range(WIDTH):
+                    trace.record(0, row, col)
+            trace.request(0, 4, 0, gap=gap)
+            trace.done()
+            job_spec = spec()
+            job_spec.settle_expect = ((0, 3, 0),)
+            return " ".join(trace.check(job_spec))
+
+        self.assertEqual(paused(5000), "")
+        self.assertIn("too short for the pause rule", paused(100))
+        self.assertIn("header row (0, 4) not read", paused(5000, header=False))
+
     def test_skip_restarts_prefetch(self):
         trace = TraceBuilder()
         trace.fill_window(0, range(4))

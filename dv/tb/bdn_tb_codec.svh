@@ -199,8 +199,8 @@ class bdn_tb_codec;
       for (int b = 0; b < per_tile; b++) begin
         txn.expected.push_back(frame.beat(burst.plane, burst.row, burst.col + t, b));
         if (is_read)
-          txn.beat_resp.push_back(
-              frame.tile_slverr[frame.tile_key(burst.plane, burst.row, burst.col + t)] ? 2'b10 : 2'b00);
+          txn.beat_resp.push_back(frame.tile_slverr[frame.tile_key(
+                                  burst.plane, burst.row, burst.col+t)] ? 2'b10 : 2'b00);
       end
     end
     return txn;

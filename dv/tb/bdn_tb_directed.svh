@@ -878,8 +878,9 @@ class bdn_tb_directed extends bdn_tb_env;
     apb.write(12'h004, 32'h1);
     apb.read(12'h008, status);
     if (status[1:0] != 2'b11)
-      error($sformatf("STATUS %08h after arming the decoy, a running job and an armed shadow expected",
-                      status));
+      error($sformatf(
+            "STATUS %08h after arming the decoy, a running job and an armed shadow expected", status
+            ));
 
     foreach (next.faults[i]) expected_faults.push_back(next.faults[i]);
     for (int plane = 0; plane < 2; plane++)
@@ -889,13 +890,20 @@ class bdn_tb_directed extends bdn_tb_env;
     trace.mark("arm", next.index, cycle);
     apb.read(12'h008, status);
     if (status[1:0] != 2'b11)
-      error($sformatf("STATUS %08h after rewriting the armed shadow, still armed expected", status));
+      error($sformatf("STATUS %08h after rewriting the armed shadow, still armed expected", status
+            ));
     for (int offset = 'h40; offset <= 'h7C; offset += 4) begin
       if (offset == 'h5C) continue;
       apb.read(12'(offset), value);
       if (value != shadow_value(next, offset))
-        error($sformatf("shadow %03h reads %08h after the rewrite, %08h written", offset, value,
-                        shadow_value(next, offset)));
+        error($sformatf(
+              "shadow %03h reads %08h after the rewrite, %08h written",
+              offset,
+              value,
+              shadow_value(
+                  next, offset
+              )
+              ));
     end
     job = make_job(next);
     codec.add_job(job);
@@ -925,7 +933,8 @@ class bdn_tb_directed extends bdn_tb_env;
     $display("[tb] log race: %0d records read, %0d lost to overflow, %0d expected faults not read",
              faults, overflow, lost);
     if (int'(overflow) != lost)
-      error($sformatf("FAULT_OVERFLOW %0d, but %0d expected faults were never read", overflow, lost));
+      error($sformatf("FAULT_OVERFLOW %0d, but %0d expected faults were never read", overflow, lost
+            ));
     if (overflow == 0) error("the fault log never overflowed, so the race was not exercised");
     expected_faults.delete();
     expected_overflow = int'(overflow);

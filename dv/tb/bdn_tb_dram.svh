@@ -62,7 +62,7 @@ class bdn_tb_dram;
   // Write ID traps (rule kind WT, see trap_write), one state per rule
   int                                         trap_state[int];
   bdn_tb_dram_txn                             trap_held[int];
-  longint                                     required_late[$];
+  longint                                     required_late                  [$];
   int                                         order_errors;
   bdn_tb_dram_txn                             b_current;
 
@@ -220,7 +220,8 @@ class bdn_tb_dram;
   function void check_overlap(bdn_tb_dram_txn txn);
     bdn_tb_dram_txn open[$];
     foreach (b_pending[i]) if (b_pending[i].addr == txn.addr) open.push_back(b_pending[i]);
-    foreach (aw_queue[i]) if (aw_queue[i] != txn && aw_queue[i].addr == txn.addr) open.push_back(aw_queue[i]);
+    foreach (aw_queue[i])
+    if (aw_queue[i] != txn && aw_queue[i].addr == txn.addr) open.push_back(aw_queue[i]);
     if (b_busy && b_current != null && b_current.addr == txn.addr && !(vif.bvalid && vif.bready))
       open.push_back(b_current);
     foreach (open[i]) begin
@@ -257,8 +258,8 @@ class bdn_tb_dram;
         trap_held[i] = txn;
         trap_state[i] = 1;
         required_late.push_back(txn.addr);
-        $display("[tb] dram: trap holds id %0d at %010h with resp %0d (cycle %0d)", txn.id, txn.addr,
-                 rules[i].resp, now);
+        $display("[tb] dram: trap holds id %0d at %010h with resp %0d (cycle %0d)", txn.id,
+                 txn.addr, rules[i].resp, now);
       end else if (trap_state[i] == 1 && txn.id == (held.id ^ 1) && txn.addr != held.addr &&
                    now - held.issued >= 2 * longint'(write_timeout)) begin
         txn.ready = now + longint'(rules[i].latency);

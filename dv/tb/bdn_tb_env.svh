@@ -20,11 +20,11 @@ class bdn_tb_env;
   int                     allowed_faults;
   int                     illegal_reads;
   int                     expected_overflow;
-  bdn_tb_fault_t          expected_faults   [$];
+  bdn_tb_fault_t          expected_faults         [$];
   // Causes logged per "tag/plane/row/col"
-  int                     logged            [string] [$];
+  int                     logged[string]              [$];
   // Write timeout records taken by slot, recovered ones only
-  int                     late_recovered    [longint];
+  int                     late_recovered[longint];
 
   function new(virtual bdn_tb_apb_if apb_vif, virtual bdn_tb_axi_if #(32, 6, 128) codec_vif,
                virtual bdn_tb_axi_if #(40, 6, 128) dram_vif, virtual bdn_tb_reset_if reset_vif,
@@ -349,7 +349,8 @@ class bdn_tb_env;
             "[tb] fault logged as expected at cycle %0d: plane %0d row %0d col %0d tag %0d cause %0d recovered %0d",
             cycle, entry[15], entry[14:6], entry[5:0], entry[23:16], entry[27:24], entry[28]);
         expected_faults.delete(i);
-        if (int'(entry[27:24]) >= 9 && int'(entry[27:24]) <= 11 && !entry[28]) first_attempt_pending(entry);
+        if (int'(entry[27:24]) >= 9 && int'(entry[27:24]) <= 11 && !entry[28])
+          first_attempt_pending(entry);
         return 1'b1;
       end
     end
