@@ -19,6 +19,9 @@ class bdn_tb_dram_echo extends bdn_tb_dram;
   int             echoes_sent;
   bit             quiet;
   int             late_accesses;
+  longint         abort_cycle;
+  bit             ar_was_valid;
+  bit             aw_was_valid;
 
   // Counter figures by buffer
   longint         reference_headers[$];
@@ -38,6 +41,9 @@ class bdn_tb_dram_echo extends bdn_tb_dram;
     echoes_sent = 0;
     quiet = 1'b0;
     late_accesses = 0;
+    abort_cycle = -1;
+    ar_was_valid = 1'b0;
+    aw_was_valid = 1'b0;
     sectors_written = 0;
     sectors_read = 0;
     record_reads = 0;
@@ -89,6 +95,27 @@ class bdn_tb_dram_echo extends bdn_tb_dram;
       error($sformatf(
             "%s at cycle %0d after abort_done", vif.arvalid && vif.arready ? "AR" : "AW", now));
     end
+
+    // No new request once an abort has been written. A request whose valid
+    // was already up may still complete its handshake.
+    if (abort_cycle >= 0 && now > abort_cycle + 8) begin
+      if (vif.arvalid && !ar_was_valid)
+        error($sformatf(
+              "AR %010h presented at cycle %0d, %0d cycles after the abort",
+              vif.araddr,
+              now,
+              now - abort_cycle
+              ));
+      if (vif.awvalid && !aw_was_valid)
+        error($sformatf(
+              "AW %010h presented at cycle %0d, %0d cycles after the abort",
+              vif.awaddr,
+              now,
+              now - abort_cycle
+              ));
+    end
+    ar_was_valid = vif.arvalid && !vif.arready;
+    aw_was_valid = vif.awvalid && !vif.awready;
 
     // Figures for the counter registers
     if (vif.awvalid && vif.awready && is_record_slot(longint'(vif.awaddr)))
@@ -204,8 +231,8 @@ endclass
 
 class bdn_tb_directed extends bdn_tb_env;
   bdn_tb_dram_echo echo_dram;
-  int              cause_records      [16];
-  int              tolerated_tags     [ $];
+  int              cause_records        [16];
+  int              tolerated_tags       [ $];
   int              tolerated;
   bit              abort_pending;
   int              abort_reads_needed;
@@ -214,6 +241,8 @@ class bdn_tb_directed extends bdn_tb_env;
   bit              log_held;
   bit              overflow_seen;
   int              refused_writes;
+  // Record slots of the aborted job's tiles that need a verify read
+  longint          verify_slots[string];
 
   function new(virtual bdn_tb_apb_if apb_vif, virtual bdn_tb_axi_if #(32, 6, 128) codec_vif,
                virtual bdn_tb_axi_if #(40, 6, 128) dram_vif, virtual bdn_tb_reset_if reset_vif,
@@ -258,6 +287,7 @@ class bdn_tb_directed extends bdn_tb_env;
         cause_records[entry[27:24]]++;
         if (match_fault(entry)) continue;
         if (late_write_fault(entry)) continue;
+        verify_cause(entry);
         if (tolerated_tag(int'(entry[23:16]))) begin
           tolerated++;
           $display(
@@ -286,6 +316,30 @@ class bdn_tb_directed extends bdn_tb_env;
     end
     apb.write(12'h00C, status);
   endtask
+
+  // A tile of an aborted job whose verify read was never issued is logged
+  // with the length cause
+  function void verify_cause(bit [31:0] entry);
+    string  key;
+    longint slot;
+    key = $sformatf("%0d/%0d/%0d/%0d", entry[23:16], entry[15], entry[14:6], entry[5:0]);
+    if (!verify_slots.exists(key)) return;
+    slot = verify_slots[key];
+    if (dram.read_bursts_at.exists(slot) && dram.read_bursts_at[slot] >= 2) begin
+      if (int'(entry[27:24]) != 2 && int'(entry[27:24]) != 3)
+        error($sformatf(
+              "tile %s logged with cause %0d after its verify read, 2 or 3 expected",
+              key,
+              entry[27:24]
+              ));
+    end else if (int'(entry[27:24]) != 2) begin
+      error($sformatf(
+            "tile %s logged with cause %0d, but its verify read was never issued", key, entry[27:24]
+            ));
+    end else begin
+      $display("[tb] tile %s logged with the length cause, its verify read not issued", key);
+    end
+  endfunction
 
   task automatic clocks(int count);
     repeat (count) @(posedge vif.clk);
@@ -363,6 +417,15 @@ class bdn_tb_directed extends bdn_tb_env;
     foreach (collector.writes[i]) collector.writes[i].resp_any = 1'b1;
     tolerated_tags.push_back(desc.reference_tag);
     tolerated_tags.push_back(desc.target_tag);
+    foreach (expected_faults[i]) begin
+      bdn_tb_fault_t fault;
+      fault = expected_faults[i];
+      if (fault.tag != desc.reference_tag || fault.cause != 3) continue;
+      for (int col = fault.col_low; col <= fault.col_high; col++)
+      verify_slots[$sformatf("%0d/%0d/%0d/%0d", fault.tag, fault.plane, fault.row, col)] =
+          cfg.set_bases[desc.reference_set][2+fault.plane] + longint'(fault.row) * 16384 +
+          longint'(col) * 256;
+    end
     for (int i = expected_faults.size() - 1; i >= 0; i--)
       if (tolerated_tag(expected_faults[i].tag)) expected_faults.delete(i);
 
@@ -382,6 +445,7 @@ class bdn_tb_directed extends bdn_tb_env;
     abort_done_seen = 1'b0;
     abort_cycle = cycle;
     apb.write(12'h004, 32'h2);
+    echo_dram.abort_cycle = cycle;
     while (!abort_done_seen) begin
       service_irq();
       if (!abort_done_seen) clocks(4);
@@ -407,6 +471,7 @@ class bdn_tb_directed extends bdn_tb_env;
     while (!echo_dram.drained()) @(posedge vif.clk);
     clocks(50);
     echo_dram.quiet = 1'b0;
+    echo_dram.abort_cycle = -1;
     codec.paused = 1'b0;
     apb.read(12'h014, value);
     $display("[tb] JOB_COUNT %0d after the abort", value);
