@@ -17,10 +17,12 @@ motion-search pattern. Burst gaps come from a Markov-modulated ON-OFF source
 whose gap lengths are drawn from alias tables built by Walker's method, as in
 the traffic source of the reference *ATM layer performance measurement by FPGA
 prototyping*. The DRAM model answers after 100 to 250 cycles, reorders
-responses across IDs and interleaves read data. A collector stamps every codec
-transaction with a sequence number, a departure time and a CRC-32 of its
-expected data, and checks order, loss, duplication, data and latency on
-arrival. It reports the one-point delay variation of tile arrivals as that
+responses across IDs and interleaves read data. It checks that a valid header
+lands only after an OKAY of its own tile's record write in the same job, and
+that the second record write of a tile waits for the first one's response. A
+collector stamps every codec transaction with a sequence number, a departure
+time and a CRC-32 of its expected data, and checks order, loss, duplication,
+data and latency on arrival. It reports the one-point delay variation of tile arrivals as that
 reference defines it (section 2.3.2.1).
 
 The compressor and the decompressor have testbenches of their own, driven by
@@ -121,6 +123,8 @@ Test                    What it checks
 ``shadow_rewrite``      The shadow rewritten while armed behind a running job
 ``fault_log_race``      A fault log drained by the handler while 384 records
                         stream in, with every tile read or counted as lost
+``abort_verify``        Abort while verify reads are queued, which must not be
+                        issued and whose tiles log the length cause
 ``perf_p010``           A 1920x1088 P010 frame with DRAM latency 100 to 250
 ``campaign_ci``         300 injected faults over full jobs (corrupt records and
                         headers, error, dropped and late responses, ring
@@ -166,7 +170,10 @@ abort.
 
 The check also asks that the window is filled after a long pause of the codec.
 Each read holds one of the 32 trackers for at least the case's longest DRAM
-latency, so a pause only counts when it also covers the reads at that rate.
+latency, so a pause only counts when it also covers the reads at that rate. A
+case can name the requests after which it pauses, and the check then fails when
+such a pause is too short to count, or when the header rows of the filled rows
+were not read within it.
 
 ``make campaign`` runs the full campaign of 5,000 faults and the detection
 measurement over 10,000 trials. The testbench document describes the fault

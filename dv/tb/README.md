@@ -118,6 +118,7 @@ on the right beat, known valids, and every valid low in reset.
 | `parity_cross` | A write and a read of the other parity while the frame is written, then the next job armed with the running job's parity and a write and a read of the other parity presented right after the last write response | All four answered with SLVERR, no fault record, `REFUSED_WRITES` and `ILLEGAL_READS` by the time of the response, DRAM images as the model's |
 | `shadow_rewrite` | A decoy descriptor armed behind a running job, then the shadow rewritten with the real one while armed | `STATUS.armed` kept, the active copy and the job are the rewritten ones |
 | `fault_log_race` | Six failed header rows of a 64-tile frame, so that 384 records stream into the log while the handler drains it | Every faulted tile read from the log or counted in `FAULT_OVERFLOW`, the log full at least once, `FAULT_COUNT` per cause |
+| `abort_verify` | Abort once the verify read of the first of five tiles with two flipped header bits is issued, then a normal job | The abort checks, no new DRAM request after the abort, and the length cause for every logged tile whose verify read was never issued |
 | `perf_p010` | 1920x1088 P010 frame written at full rate, then read back at full rate | At least 3.8 samples per clock compressing and 7.2 decompressing |
 | `campaign_ci` | 300 injected faults over 8 jobs (see Fault campaign) | Every fault record, the read data of every reference tile, the target images, `FAULT_COUNT`, `STALE_COUNT` |
 | `detection_ci` | 1,000 corruptions of 4 to 16 record bits over 7 jobs | The same, and the detection figure |
@@ -179,7 +180,9 @@ with OKAY or as concealment with SLVERR, a read and a write presented after
 the abort get SLVERR, `abort_done` is raised and `STATUS` is idle, no DRAM
 access issued before the abort is still inside its timeout when `abort_done`
 is raised, no access is issued after it, every response the DRAM model holds
-is taken, and the next job runs and matches the model.
+is taken, and the next job runs and matches the model. No new DRAM request
+may be presented later than 8 cycles after the abort is written, although a
+request whose valid was already up completes its handshake.
 | `read_steps` | An explicit read plan (read pattern `plan`): `["rows", plane, first, last, wait]`, `["tile", plane, row, col, tiles, wait, idle]` and `["pause", cycles]` |
 | `check_hit_latency` | Worst and 99th percentile first-beat latency of the reads that the tiering model knows are ring hits |
 | `settle_expect` | Tiles `[plane, row, col]` whose first request must be followed by a codec pause long enough for the tiering check's pause rule. The check fails when the pause is too short, and it also asks that the header row of every row of the filled window prefix has been read by the end of the pause |
