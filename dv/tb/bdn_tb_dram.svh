@@ -50,12 +50,10 @@ class bdn_tb_dram;
   int                                         early_headers;
   int                                         write_seq;
 
-  // Write timeouts: the shortest of the jobs so far, the slots whose writes
-  // were answered past it (each may be logged as a timeout once), and the
-  // cycle of each slot's newest write
+  // Write timeouts: the shortest of the jobs so far, and the slots whose
+  // writes were answered past it (each may be logged as a timeout once)
   int                                         write_timeout;
   int                                         late_writes[longint];
-  longint                                     slot_issued[longint];
   int                                         late_responses;
   int                                         overlap_errors;
 
