@@ -97,8 +97,9 @@ class bdn_tb_dram_echo extends bdn_tb_dram;
     end
 
     // No new request once an abort has been written. A request whose valid
-    // was already up may still complete its handshake.
-    if (abort_cycle >= 0 && now > abort_cycle + 8) begin
+    // was already up may still complete its handshake, and requests already
+    // in the fetch pipeline get the tiering check's 64 cycles.
+    if (abort_cycle >= 0 && now > abort_cycle + 64) begin
       if (vif.arvalid && !ar_was_valid)
         error($sformatf(
               "AR %010h presented at cycle %0d, %0d cycles after the abort",

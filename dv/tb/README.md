@@ -181,8 +181,9 @@ the abort get SLVERR, `abort_done` is raised and `STATUS` is idle, no DRAM
 access issued before the abort is still inside its timeout when `abort_done`
 is raised, no access is issued after it, every response the DRAM model holds
 is taken, and the next job runs and matches the model. No new DRAM request
-may be presented later than 8 cycles after the abort is written, although a
-request whose valid was already up completes its handshake.
+may be presented later than 64 cycles after the abort is written (the
+allowance of the tiering check for requests already in the pipeline),
+although a request whose valid was already up completes its handshake.
 | `read_steps` | An explicit read plan (read pattern `plan`): `["rows", plane, first, last, wait]`, `["tile", plane, row, col, tiles, wait, idle]` and `["pause", cycles]` |
 | `check_hit_latency` | Worst and 99th percentile first-beat latency of the reads that the tiering model knows are ring hits |
 | `settle_expect` | Tiles `[plane, row, col]` whose first request must be followed by a codec pause long enough for the tiering check's pause rule. The check fails when the pause is too short, and it also asks that the header row of every row of the filled window prefix has been read by the end of the pause |
