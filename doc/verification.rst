@@ -192,6 +192,11 @@ The following cases have a rule in the documents but no test or proof yet:
   tiles back to back and with more than two stall cycles.
 * A full proof of the decompressor's tile time with record load and output
   holds, and at the 32x4 tile size.
+* The wrap of the 32-bit counter registers, which needs more than 2^32 events
+  and so is out of reach of a top-level simulation.
+* A check that a fault record dropped by the once-per-tile rule raises no
+  interrupt on its own, and an APB write (rather than a read) started in the
+  three cycles after reset.
 
 Formal
 ------
