@@ -176,7 +176,8 @@ the frame is still being written       the previous frame, whose job has
                                        completed, so nothing lands in the
                                        running frame.
 Abort                                  New bursts get SLVERR, queued reads
-                                       return concealment with SLVERR, and the
+                                       return concealment with SLVERR, no new
+                                       DRAM read or retry is issued, and the
                                        abort ends once every DRAM access has
                                        ended.
 Reset                                  Every port is idle in reset and every
@@ -446,10 +447,15 @@ Writing ``CTRL.abort`` ends the active job and drops a job armed in the
 shadow, so ``STATUS.armed`` clears. While ``STATUS.aborting`` is set, new
 codec bursts are refused as described under Aperture. A read taken before the
 abort returns every tile either with its data and OKAY or with the
-concealment values and SLVERR on every beat. A write taken before the abort
-is still compressed and answered. DRAM reads and writes that have been issued
-are left to end (with their last beat or response, or a timeout), and no new
-ones are issued. Once every DRAM access has ended, ``IRQ_STATUS.abort_done``
+concealment values and SLVERR on every beat. No new DRAM read is issued
+after the abort. A write taken before the abort is still compressed and
+answered, its record is written to DRAM and its header follows the record's
+OKAY as usual, so every tile in DRAM stays consistent with its header. No
+write is tried a second time. A failed attempt is logged with the recovered
+bit clear (a first attempt whose retry was still waiting gets its second
+record then), and the tile's header is written as invalid. DRAM reads and
+writes that have been issued are left to end (with their last beat or
+response, or a timeout). Once every DRAM access has ended, ``IRQ_STATUS.abort_done``
 is set and ``STATUS`` reads idle. Faults found during the drain are logged as
 usual. An aborted job is not counted in ``JOB_COUNT``. The next job is
 written and armed as after reset.

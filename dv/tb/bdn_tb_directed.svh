@@ -22,6 +22,7 @@ class bdn_tb_dram_echo extends bdn_tb_dram;
   longint         abort_cycle;
   bit             ar_was_valid;
   bit             aw_was_valid;
+  longint         last_aw_cycle    [longint];
 
   // Counter figures by buffer
   longint         reference_headers[$];
@@ -96,9 +97,13 @@ class bdn_tb_dram_echo extends bdn_tb_dram;
             "%s at cycle %0d after abort_done", vif.arvalid && vif.arready ? "AR" : "AW", now));
     end
 
-    // No new request once an abort has been written. A request whose valid
-    // was already up may still complete its handshake, and requests already
-    // in the fetch pipeline get the tiering check's 64 cycles.
+    // No new read once an abort has been written, and no write tried a
+    // second time. A request whose valid was already up may still complete
+    // its handshake, and requests already in the fetch pipeline get the
+    // tiering check's 64 cycles. Records and header lines of writes taken
+    // before the abort are still written. A record write whose slot was
+    // written less than four write timeouts earlier is taken as a retry,
+    // because the abort tests write each tile once.
     if (abort_cycle >= 0 && now > abort_cycle + 64) begin
       if (vif.arvalid && !ar_was_valid)
         error($sformatf(
@@ -107,14 +112,18 @@ class bdn_tb_dram_echo extends bdn_tb_dram;
               now,
               now - abort_cycle
               ));
-      if (vif.awvalid && !aw_was_valid)
+      if (vif.awvalid && !aw_was_valid && is_record_slot(longint'(vif.awaddr))
+          && last_aw_cycle.exists(longint'(vif.awaddr)) && write_timeout > 0
+          && now - last_aw_cycle[longint'(vif.awaddr)] < 4 * longint'(write_timeout))
         error($sformatf(
-              "AW %010h presented at cycle %0d, %0d cycles after the abort",
+              "AW %010h presented at cycle %0d, %0d cycles after the abort, retries the write of cycle %0d",
               vif.awaddr,
               now,
-              now - abort_cycle
+              now - abort_cycle,
+              last_aw_cycle[longint'(vif.awaddr)]
               ));
     end
+    if (vif.awvalid && !aw_was_valid) last_aw_cycle[longint'(vif.awaddr)] = now;
     ar_was_valid = vif.arvalid && !vif.arready;
     aw_was_valid = vif.awvalid && !vif.awready;
 
