@@ -368,9 +368,15 @@ module bdn_fetch_tb;
     end
   endfunction
 
+  // With +pause the codec first reads one tile of chroma row 3, so the
+  // chroma window moves to rows 2 to 5
+  bit pause_mode = $test$plusargs("pause");
+  int request_gate;
+
   // The tall frame is read as a codec reads it, two luma rows to a chroma row
   initial begin
     skip_mode = $test$plusargs("skip");
+    if (pause_mode) requests.push_back('{plane: 1'b1, row: ROW_W'(3), col: '0});
     if (tall_mode) begin
       for (int row = 0; row < height / 2; row++) begin
         request_row(0, 2 * row);
@@ -400,7 +406,8 @@ module bdn_fetch_tb;
     end else begin
       if (apt_fch_valid && fch_apt_ready) sent++;
       if (!apt_fch_valid || fch_apt_ready) begin
-        if (sent < request_limit && !job_abort && (sent - route_count) < 32 && chance(
+        if (sent < request_limit && sent < request_gate && !job_abort
+            && (sent - route_count) < 32 && chance(
                 request_rate
             )) begin
           apt_fch_valid <= 1'b1;
@@ -1042,7 +1049,7 @@ module bdn_fetch_tb;
         response.error = 1'b0;
         response.replay = 1'b1;
         responses.push_back(response);
-        replay_active = 1'b1;
+        replay_active  = 1'b1;
         replay_started = 1'b0;
         replays_sent++;
         if ($test$plusargs("trace"))
@@ -1071,7 +1078,8 @@ module bdn_fetch_tb;
 
           // Beats of one ID stay in order once a duplicate can share it
           if (replay_open)
-            for (int j = 0; j < i; j++) if (responses[j].id == responses[i].id) older_same_id = 1'b1;
+            for (int j = 0; j < i; j++)
+            if (responses[j].id == responses[i].id) older_same_id = 1'b1;
           if (responses[i].due <= cycle && !older_same_id) eligible.push_back(i);
         end
         m_axi_rvalid <= 1'b0;
@@ -1451,6 +1459,80 @@ module bdn_fetch_tb;
     if (verify_sent.size() != 7) fail("not every verify request was sent");
   endtask
 
+  // Codec pauses. With +pause the codec waits at job start and again after
+  // its read of chroma row 3, and at the end of each wait every record that
+  // fits in its plane's region, counted in raster order from the window's
+  // first row, must have been read. Faulted headers take no ring space.
+  localparam int PAUSE_CYCLES = 3000;
+  bit record_read[2][MAX_HEIGHT][WIDTH];
+
+  always @(posedge clk) begin
+    if (job_start) begin
+      for (int p = 0; p < 2; p++)
+      for (int r = 0; r < MAX_HEIGHT; r++)
+      for (int c = 0; c < WIDTH; c++) record_read[p][r][c] = 1'b0;
+    end
+    if (rst_n && m_axi_arvalid && m_axi_arready) begin
+      for (int p = 0; p < 2; p++) begin
+        logic [DRAM_ADDR_W-1:0] offset;
+        offset = m_axi_araddr - {job_desc.reference_data_base[p], 12'h000};
+        if (m_axi_araddr >= {job_desc.reference_data_base[p], 12'h000} && offset < 40'h80_0000)
+          record_read[p][int'(offset[22:14])][int'(offset[13:8])] = 1'b1;
+      end
+    end
+  end
+
+  task automatic check_pause(int pause);
+    for (int p = 0; p < 2; p++) begin
+      int used;
+      int fitting;
+      int missing;
+      int last;
+      used = 0;
+      fitting = 0;
+      missing = 0;
+      last = first_row[p] + int'(job_desc.window_rows[p]);
+      if (last > plane_rows(p)) last = plane_rows(p);
+      for (int r = first_row[p]; r < last && used <= region_size(p); r++) begin
+        for (int c = 0; c < WIDTH; c++) begin
+          tile_header_t header;
+          header = make_header(p, r, c);
+          if (header_error(p, r) || header_drop(p, r) || header.mode == MODE_INVALID) continue;
+          used += int'(header.sectors);
+          if (used > region_size(p)) break;
+          fitting++;
+          if (!record_read[p][r][c]) begin
+            if (missing == 0)
+              fail($sformatf(
+                   "pause %0d: record %0d/%0d/%0d fits in its region and was not read",
+                   pause,
+                   p,
+                   r,
+                   c
+                   ));
+            missing++;
+          end
+        end
+      end
+      $display("pause %0d: plane %0d window at row %0d, %0d of the %0d records that fit were read",
+               pause, p, first_row[p], fitting - missing, fitting);
+    end
+  endtask
+
+  initial begin
+    request_gate = pause_mode ? 0 : 32'h7fff_ffff;
+    if (pause_mode) begin
+      wait (job_active);
+      repeat (PAUSE_CYCLES) @(posedge clk);
+      check_pause(0);
+      request_gate = 1;
+      while (route_count < 1) @(posedge clk);
+      repeat (PAUSE_CYCLES) @(posedge clk);
+      check_pause(1);
+      request_gate = 32'h7fff_ffff;
+    end
+  end
+
   // Read ends, and idle held from the end of each drain
   bit settled = 1'b0;
   int idle_drops = 0;
@@ -1581,7 +1663,8 @@ module bdn_fetch_tb;
 
       // Every duplicate and every late response of a timed-out read is dropped
       if (replay_open && stale_count != replays_sent + late_count)
-        fail($sformatf("%0d stale responses, %0d expected", stale_count, replays_sent + late_count));
+        fail($sformatf("%0d stale responses, %0d expected", stale_count, replays_sent + late_count
+             ));
     end
     if (real_ring) $display("ring: %0d cycles checked against the model", ring_checks);
     $display(

@@ -44,7 +44,7 @@ run() {
   shift
   if "$sim" "$@" ${VERILATOR_COVERAGE_FLAGS:+"+verilator+coverage+file+$build/$name.coverage.dat"} \
     >"$build/$name.log" 2>&1 && grep -q '^PASS' "$build/$name.log"; then
-    echo "pass  $name: $(grep -E '^(dispatches|abort|verify)' "$build/$name.log" | tr '\n' ' ')"
+    echo "pass  $name: $(grep -E '^(dispatches|abort|verify|pause)' "$build/$name.log" | tr '\n' ' ')"
   else
     echo "FAIL  $name (see $build/$name.log)"
     failed=1
@@ -84,6 +84,12 @@ run replay_open_s19 +seed=19 +rate=30 +replay=40 +replay_open
 run tall_s19 +seed=19 +rate=20 +tall
 run ring_tall_s20 +seed=20 +rate=20 +tall +real_ring +luma_sectors=1024
 run ring_tall_s21 +seed=21 +rate=60 +tall +real_ring
+# Codec pauses with one region full, while the other plane's window must be
+# read whole
+run pause_luma_s22 +seed=22 +rate=20 +pause +luma_sectors=16
+run pause_chroma_s23 +seed=23 +rate=20 +pause +luma_sectors=8136
+run ring_pause_luma_s24 +seed=24 +rate=20 +pause +luma_sectors=16 +real_ring
+run ring_pause_chroma_s25 +seed=25 +rate=20 +pause +luma_sectors=8136 +real_ring
 
 # Abort sweep. Reads near their timeout, the abort at a different point of
 # the frame on each seed, the ring RTL on odd seeds
