@@ -3,7 +3,8 @@
 // far ahead of the codec. A walked tile takes its header from the cache,
 // allocates ring sectors, writes its index entry and issues the fill read, in
 // that order, so the in-flight entry is always written before the fill can
-// complete.
+// complete. Each plane has its own lookup credits and result queue, so a plane
+// whose region is full never holds up the other plane's walk or allocations.
 
 module bdn_fetch_prefetch
   import bdn_pkg::*;
@@ -97,18 +98,29 @@ module bdn_fetch_prefetch
   logic walk_fire;
   logic last_col;
 
-  // Lookup pipe and result queue
+  // Lookup pipe and result queues
   logic [1:0] pipe_valid_q;
   tile_pos_t [1:0] pipe_pos_q;
-  logic [COUNT_W-1:0] credit_q;
-  logic item_push;
-  logic item_valid;
-  logic [ITEM_W-1:0] item_data;
-  logic item_pop;
-  logic [COUNT_W-1:0] item_count;
+  logic [1:0][COUNT_W-1:0] credit_q;
+  logic [1:0] item_push;
+  logic [1:0] item_valid;
+  logic [1:0][ITEM_W-1:0] item_data;
+  logic [1:0] item_pop;
+  logic [1:0][COUNT_W-1:0] item_count;
+  tile_pos_t [1:0] item_pos;
+  header_lookup_t [1:0] item_lookup;
+  logic [1:0] item_stale;
+
+  // Allocation turn
+  logic head_plane;
+  logic head_valid;
+  logic head_take;
   tile_pos_t head_pos;
   header_lookup_t head_lookup;
-  logic head_stale;
+  logic [1:0] blocked_q;
+  logic [1:0][ROW_W-1:0] tail_seen_q;
+  logic [1:0] tail_moved;
+  logic turn_q;
 
   logic [1:0] done_valid_q;
   logic [1:0] done_plane_q;
@@ -141,7 +153,7 @@ module bdn_fetch_prefetch
       behind[p] = walk_row_q[p] < first_row[p];
       walk_ok[p] = enabled && !behind[p] && (walk_row_q[p] < plane_rows[p])
           && (walk_row_q[p] < tail_limit[p]) && (walk_row_q[p] < window_limit[p])
-          && (header_ready_q[p] > walk_row_q[p]);
+          && (header_ready_q[p] > walk_row_q[p]) && (credit_q[p] != COUNT_W'(CREDITS));
       header_idle[p] = header_next_q[p] == header_ready_q[p];
       header_jump[p] = enabled && header_idle[p] && (header_next_q[p] < first_row[p]);
       header_ok[p] = enabled && (header_next_q[p] >= first_row[p])
@@ -165,7 +177,7 @@ module bdn_fetch_prefetch
     end
   end
 
-  assign prefetch_lookup_valid = walk_any && !miss_lookup_valid && (credit_q != COUNT_W'(CREDITS));
+  assign prefetch_lookup_valid = walk_any && !miss_lookup_valid;
   assign prefetch_lookup_pos = '{
           plane: walk_plane,
           row: walk_row_q[walk_plane][ROW_W-1:0],
@@ -270,48 +282,93 @@ module bdn_fetch_prefetch
     end
   end
 
-  assign item_push = pipe_valid_q[1];
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) credit_q <= '0;
-    else if (walk_fire != item_pop) credit_q <= walk_fire ? credit_q + 1'b1 : credit_q - 1'b1;
+    else begin
+      for (int p = 0; p < 2; p++) begin
+        logic taken;
+        taken = walk_fire && walk_plane == 1'(p);
+        if (taken != item_pop[p]) credit_q[p] <= taken ? credit_q[p] + 1'b1 : credit_q[p] - 1'b1;
+      end
+    end
   end
 
-  bdn_fifo #(
-      .WIDTH(ITEM_W),
-      .DEPTH(CREDITS)
-  ) u_lookup_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(item_push),
-      .push_data ({pipe_pos_q[1], hdr_fch_lookup}),
-      /* verilator lint_off PINCONNECTEMPTY */  // credits leave room
-      .push_ready(),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .pop_valid (item_valid),
-      .pop_data  (item_data),
-      .pop_ready (item_pop),
-      .count     (item_count)
-  );
+  // One result queue per plane. A stale result leaves on its own.
+  for (genvar p = 0; p < 2; p++) begin : g_queue
+    assign item_push[p] = pipe_valid_q[1] && pipe_pos_q[1].plane == 1'(p);
 
-  assign {head_pos, head_lookup} = item_data;
-  assign head_stale = !enabled || ({1'b0, head_pos.row} < first_row[head_pos.plane]);
+    bdn_fifo #(
+        .WIDTH(ITEM_W),
+        .DEPTH(CREDITS)
+    ) u_lookup_fifo (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .push_valid(item_push[p]),
+        .push_data ({pipe_pos_q[1], hdr_fch_lookup}),
+        /* verilator lint_off PINCONNECTEMPTY */  // credits leave room
+        .push_ready(),
+        /* verilator lint_on PINCONNECTEMPTY */
+        .pop_valid (item_valid[p]),
+        .pop_data  (item_data[p]),
+        .pop_ready (item_pop[p]),
+        .count     (item_count[p])
+    );
+
+    assign {item_pos[p], item_lookup[p]} = item_data[p];
+    assign item_stale[p] = !enabled || ({1'b0, item_pos[p].row} < first_row[p]);
+    assign item_pop[p] = item_valid[p] && (item_stale[p] || (head_take && head_plane == 1'(p)));
+  end
+
+  // Allocation turn. The queues take turns, but a plane whose head found its
+  // region full gives way until that head leaves or the plane's tail row
+  // moves, because region space only comes back with the tail. The flag only
+  // orders the queues, so it never blocks a plane.
+  assign tail_moved = {
+    rng_fch_tail_row[1] != tail_seen_q[1], rng_fch_tail_row[0] != tail_seen_q[0]
+  };
+
+  always_comb begin
+    if (item_valid == 2'b11) begin
+      if (blocked_q[0] != blocked_q[1]) head_plane = blocked_q[0];
+      else head_plane = turn_q;
+    end else begin
+      head_plane = !item_valid[0];
+    end
+  end
+
+  assign head_valid = item_valid[head_plane] && !item_stale[head_plane];
+  assign head_pos = item_pos[head_plane];
+  assign head_lookup = item_lookup[head_plane];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      blocked_q   <= '0;
+      tail_seen_q <= '0;
+      turn_q      <= 1'b0;
+    end else begin
+      tail_seen_q <= rng_fch_tail_row;
+      for (int p = 0; p < 2; p++) begin
+        if (job_start || item_pop[p] || tail_moved[p]) blocked_q[p] <= 1'b0;
+        else if (fch_rng_alloc_valid && !rng_fch_alloc_ready && head_plane == 1'(p))
+          blocked_q[p] <= 1'b1;
+      end
+      if (head_take) turn_q <= !head_plane;
+    end
+  end
 
   // Allocate and build the index entry
   assign write_load = !write_valid_q || write_leave;
-  assign fch_rng_alloc_valid = item_valid && !head_stale && write_load
-      && head_lookup.status == LOOKUP_VALID;
-  assign fch_rng_alloc_plane = head_pos.plane;
+  assign fch_rng_alloc_valid = head_valid && write_load && head_lookup.status == LOOKUP_VALID;
+  assign fch_rng_alloc_plane = head_plane;
   assign fch_rng_alloc_row = head_pos.row;
   assign fch_rng_alloc_sectors = head_lookup.header.sectors;
 
   always_comb begin
-    item_pop = 1'b0;
-    if (item_valid) begin
-      if (head_stale) item_pop = 1'b1;
-      else if (head_lookup.status == LOOKUP_VALID)
-        item_pop = fch_rng_alloc_valid && rng_fch_alloc_ready;
-      else item_pop = write_load;
+    head_take = 1'b0;
+    if (head_valid) begin
+      if (head_lookup.status == LOOKUP_VALID)
+        head_take = fch_rng_alloc_valid && rng_fch_alloc_ready;
+      else head_take = write_load;
     end
   end
 
@@ -338,11 +395,11 @@ module bdn_fetch_prefetch
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) write_valid_q <= 1'b0;
-    else if (write_load) write_valid_q <= item_pop && !head_stale;
+    else if (write_load) write_valid_q <= head_take;
   end
 
   always_ff @(posedge clk) begin
-    if (write_load && item_pop) write_stage_q <= write_next;
+    if (write_load && head_take) write_stage_q <= write_next;
   end
 
   // Index write, then the fill read
@@ -388,7 +445,7 @@ module bdn_fetch_prefetch
 
   // Allocated tiles not yet handed to a tracker
   assign prefetch_retire_busy =
-      (item_valid && head_pos.plane == retire_plane && head_pos.row <= retire_upto)
+      (item_valid[retire_plane] && item_pos[retire_plane].row <= retire_upto)
       || (write_valid_q && write_stage_q.pos.plane == retire_plane
           && write_stage_q.pos.row <= retire_upto)
       || (read_valid_q && read_stage_q.pos.plane == retire_plane
