@@ -65,7 +65,10 @@ module bdn_fetch_prefetch
   localparam int unsigned CREDITS = 4;
   localparam int unsigned HEADER_AHEAD = 2;
   localparam int unsigned COUNT_W = $clog2(CREDITS + 1);
-  localparam int unsigned ITEM_W = $bits(tile_pos_t) + $bits(header_lookup_t);
+  // Lookups in flight never exceed both planes' credits, so a walk order
+  // number of one bit more than that compares any two of them
+  localparam int unsigned ORDER_W = $clog2(2 * CREDITS) + 1;
+  localparam int unsigned ITEM_W = ORDER_W + $bits(tile_pos_t) + $bits(header_lookup_t);
 
   typedef struct packed {
     tile_pos_t    pos;
@@ -101,7 +104,10 @@ module bdn_fetch_prefetch
   // Lookup pipe and result queues
   logic [1:0] pipe_valid_q;
   tile_pos_t [1:0] pipe_pos_q;
+  logic [1:0][ORDER_W-1:0] pipe_order_q;
+  logic [ORDER_W-1:0] walk_order_q;
   logic [1:0][COUNT_W-1:0] credit_q;
+  logic [1:0] walk_take;
   logic [1:0] item_push;
   logic [1:0] item_valid;
   logic [1:0][ITEM_W-1:0] item_data;
@@ -109,9 +115,11 @@ module bdn_fetch_prefetch
   logic [1:0][COUNT_W-1:0] item_count;
   tile_pos_t [1:0] item_pos;
   header_lookup_t [1:0] item_lookup;
+  logic [1:0][ORDER_W-1:0] item_order;
+  logic [ORDER_W-1:0] order_gap;
   logic [1:0] item_stale;
 
-  // Allocation turn
+  // Allocation order
   logic head_plane;
   logic head_valid;
   logic head_take;
@@ -120,7 +128,6 @@ module bdn_fetch_prefetch
   logic [1:0] blocked_q;
   logic [1:0][ROW_W-1:0] tail_seen_q;
   logic [1:0] tail_moved;
-  logic turn_q;
 
   logic [1:0] done_valid_q;
   logic [1:0] done_plane_q;
@@ -276,19 +283,24 @@ module bdn_fetch_prefetch
     if (!rst_n) begin
       pipe_valid_q <= '0;
       pipe_pos_q   <= '0;
+      pipe_order_q <= '0;
+      walk_order_q <= '0;
     end else begin
       pipe_valid_q <= {pipe_valid_q[0], walk_fire};
       pipe_pos_q   <= {pipe_pos_q[0], prefetch_lookup_pos};
+      pipe_order_q <= {pipe_order_q[0], walk_order_q};
+      if (walk_fire) walk_order_q <= walk_order_q + 1'b1;
     end
   end
+
+  assign walk_take = {walk_fire && walk_plane, walk_fire && !walk_plane};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) credit_q <= '0;
     else begin
       for (int p = 0; p < 2; p++) begin
-        logic taken;
-        taken = walk_fire && walk_plane == 1'(p);
-        if (taken != item_pop[p]) credit_q[p] <= taken ? credit_q[p] + 1'b1 : credit_q[p] - 1'b1;
+        if (walk_take[p] != item_pop[p])
+          credit_q[p] <= walk_take[p] ? credit_q[p] + 1'b1 : credit_q[p] - 1'b1;
       end
     end
   end
@@ -304,7 +316,7 @@ module bdn_fetch_prefetch
         .clk       (clk),
         .rst_n     (rst_n),
         .push_valid(item_push[p]),
-        .push_data ({pipe_pos_q[1], hdr_fch_lookup}),
+        .push_data ({pipe_order_q[1], pipe_pos_q[1], hdr_fch_lookup}),
         /* verilator lint_off PINCONNECTEMPTY */  // credits leave room
         .push_ready(),
         /* verilator lint_on PINCONNECTEMPTY */
@@ -314,23 +326,25 @@ module bdn_fetch_prefetch
         .count     (item_count[p])
     );
 
-    assign {item_pos[p], item_lookup[p]} = item_data[p];
+    assign {item_order[p], item_pos[p], item_lookup[p]} = item_data[p];
     assign item_stale[p] = !enabled || ({1'b0, item_pos[p].row} < first_row[p]);
     assign item_pop[p] = item_valid[p] && (item_stale[p] || (head_take && head_plane == 1'(p)));
   end
 
-  // Allocation turn. The queues take turns, but a plane whose head found its
-  // region full gives way until that head leaves or the plane's tail row
-  // moves, because region space only comes back with the tail. The flag only
-  // orders the queues, so it never blocks a plane.
+  // Allocation order. The heads leave in walk order, except that a plane
+  // whose head found its region full gives way to the other until that head
+  // leaves or the plane's tail row moves, because region space only comes
+  // back with the tail. The flag only orders the queues, so it never blocks a
+  // plane.
   assign tail_moved = {
     rng_fch_tail_row[1] != tail_seen_q[1], rng_fch_tail_row[0] != tail_seen_q[0]
   };
+  assign order_gap = item_order[1] - item_order[0];
 
   always_comb begin
     if (item_valid == 2'b11) begin
       if (blocked_q[0] != blocked_q[1]) head_plane = blocked_q[0];
-      else head_plane = turn_q;
+      else head_plane = order_gap[ORDER_W-1];
     end else begin
       head_plane = !item_valid[0];
     end
@@ -344,7 +358,6 @@ module bdn_fetch_prefetch
     if (!rst_n) begin
       blocked_q   <= '0;
       tail_seen_q <= '0;
-      turn_q      <= 1'b0;
     end else begin
       tail_seen_q <= rng_fch_tail_row;
       for (int p = 0; p < 2; p++) begin
@@ -352,7 +365,6 @@ module bdn_fetch_prefetch
         else if (fch_rng_alloc_valid && !rng_fch_alloc_ready && head_plane == 1'(p))
           blocked_q[p] <= 1'b1;
       end
-      if (head_take) turn_q <= !head_plane;
     end
   end
 
