@@ -55,6 +55,8 @@ module bdn_fetch_check
 
     // Queues that have no back pressure
     input logic [DECOMPRESSORS-1:0][1:0] mark_count,
+    input logic [              1:0]      prefetch_push,
+    input logic [              1:0][2:0] prefetch_count,
 
     // Retire markers
     input logic          [        QUEUE_W:0]                         queue_count,
@@ -120,6 +122,13 @@ module bdn_fetch_check
     ));
     mark_room :
     assert property (dcp_fch_mark_valid[d] |-> mark_count[d] != 2'd2);
+  end
+
+  // Each plane's lookup results fit in its own queue, whatever the other
+  // plane's region holds
+  for (genvar p = 0; p < 2; p++) begin : g_prefetch
+    prefetch_room :
+    assert property (prefetch_push[p] |-> prefetch_count[p] != 3'd4);
   end
 
   one_dispatch :
@@ -267,6 +276,8 @@ bind bdn_fetch bdn_fetch_check u_fetch_check (
     .miss_release_entry  (u_miss.miss_release_entry),
     .miss_refs           (u_miss.refs_q),
     .mark_count          (mark_count),
+    .prefetch_push       (u_prefetch.item_push),
+    .prefetch_count      (u_prefetch.item_count),
     .queue_count         (queue_count),
     .marker_valid        ({u_dispatch.active_q[1].valid, u_dispatch.active_q[0].valid}),
     .marker_ahead        ({u_dispatch.active_q[1].ahead, u_dispatch.active_q[0].ahead}),
