@@ -1462,19 +1462,27 @@ module bdn_fetch_tb;
   // Codec pauses. With +pause the codec waits at job start and again after
   // its read of chroma row 3, and at the end of each wait every record that
   // fits in its plane's region, counted in raster order from the window's
-  // first row, must have been read. Faulted headers take no ring space.
+  // first row, must have been read, and the header row of each such record.
+  // Faulted headers take no ring space.
   localparam int PAUSE_CYCLES = 3000;
   bit record_read[2][MAX_HEIGHT][WIDTH];
+  bit header_row_read[2][MAX_HEIGHT];
 
   always @(posedge clk) begin
     if (job_start) begin
       for (int p = 0; p < 2; p++)
-      for (int r = 0; r < MAX_HEIGHT; r++)
-      for (int c = 0; c < WIDTH; c++) record_read[p][r][c] = 1'b0;
+      for (int r = 0; r < MAX_HEIGHT; r++) begin
+        header_row_read[p][r] = 1'b0;
+        for (int c = 0; c < WIDTH; c++) record_read[p][r][c] = 1'b0;
+      end
     end
     if (rst_n && m_axi_arvalid && m_axi_arready) begin
       for (int p = 0; p < 2; p++) begin
         logic [DRAM_ADDR_W-1:0] offset;
+        offset = m_axi_araddr - {job_desc.reference_header_base[p], 12'h000};
+        if (m_axi_araddr >= {job_desc.reference_header_base[p], 12'h000} && offset < 40'h1_0000
+            && m_axi_arlen == 8'd7)
+          header_row_read[p][int'(offset[15:7])] = 1'b1;
         offset = m_axi_araddr - {job_desc.reference_data_base[p], 12'h000};
         if (m_axi_araddr >= {job_desc.reference_data_base[p], 12'h000} && offset < 40'h80_0000)
           record_read[p][int'(offset[22:14])][int'(offset[13:8])] = 1'b1;
@@ -1487,13 +1495,17 @@ module bdn_fetch_tb;
       int used;
       int fitting;
       int missing;
+      int rows_missing;
       int last;
       used = 0;
       fitting = 0;
       missing = 0;
+      rows_missing = 0;
       last = first_row[p] + int'(job_desc.window_rows[p]);
       if (last > plane_rows(p)) last = plane_rows(p);
       for (int r = first_row[p]; r < last && used <= region_size(p); r++) begin
+        bit row_checked;
+        row_checked = 1'b0;
         for (int c = 0; c < WIDTH; c++) begin
           tile_header_t header;
           header = make_header(p, r, c);
@@ -1501,6 +1513,17 @@ module bdn_fetch_tb;
           used += int'(header.sectors);
           if (used > region_size(p)) break;
           fitting++;
+          if (!header_row_read[p][r] && !row_checked) begin
+            if (rows_missing == 0)
+              fail($sformatf(
+                   "pause %0d: header row %0d/%0d holds records that fit and was not read",
+                   pause,
+                   p,
+                   r
+                   ));
+            rows_missing++;
+          end
+          row_checked = 1'b1;
           if (!record_read[p][r][c]) begin
             if (missing == 0)
               fail($sformatf(
