@@ -7,7 +7,9 @@
 module bdn_fetch_tracker
   import bdn_pkg::*;
   import bdn_fetch_pkg::*;
-(
+#(
+    parameter int unsigned TRACKER_COUNT = TRACKERS
+) (
     input logic      clk,
     input logic      rst_n,
     /* verilator lint_off UNUSEDSIGNAL */  // bases and the timeout only
@@ -67,22 +69,24 @@ module bdn_fetch_tracker
   localparam int unsigned R_W = 1 + DRAM_ID_W + AXI_DATA_W + 2 + 1;
 
   // Tracker state
-  logic [TRACKERS-1:0] busy_q;
-  logic [TRACKERS-1:0] issued_q;
-  logic [TRACKERS-1:0] expired_q;
-  logic [TRACKERS-1:0] quarantine_q;
-  logic [TRACKERS-1:0] generation_q;
-  logic [TRACKERS-1:0] error_q;
-  logic [TRACKERS-1:0] drop_q;
-  logic [TRACKERS-1:0] drop_generation_q;
-  logic [TRACKERS-1:0][TIMEOUT_W-1:0] timer_q;
-  logic [TRACKERS-1:0][WORD_INDEX_W-1:0] beat_q;
-  read_request_t [TRACKERS-1:0] info_q;
+  logic [TRACKER_COUNT-1:0] busy_q;
+  logic [TRACKER_COUNT-1:0] issued_q;
+  logic [TRACKER_COUNT-1:0] expired_q;
+  logic [TRACKER_COUNT-1:0] quarantine_q;
+  logic [TRACKER_COUNT-1:0] generation_q;
+  logic [TRACKER_COUNT-1:0] error_q;
+  logic [TRACKER_COUNT-1:0][1:0] drop_q;
+  logic [TRACKER_COUNT-1:0] port_open_q;
+  logic [TRACKER_COUNT-1:0] port_burst_q;
+  logic [TRACKER_COUNT-1:0] expire;
+  logic [TRACKER_COUNT-1:0][TIMEOUT_W-1:0] timer_q;
+  logic [TRACKER_COUNT-1:0][WORD_INDEX_W-1:0] beat_q;
+  read_request_t [TRACKER_COUNT-1:0] info_q;
 
   // Request side
   logic request_valid;
   read_request_t request;
-  logic [TRACKERS-1:0] tracker_free;
+  logic [TRACKER_COUNT-1:0] tracker_free;
   logic [TRACKER_W-1:0] free_tracker;
   logic free_found;
   logic ar_load;
@@ -144,7 +148,7 @@ module bdn_fetch_tracker
   always_comb begin
     free_found   = 1'b0;
     free_tracker = '0;
-    for (int t = TRACKERS - 1; t >= 0; t--) begin
+    for (int t = TRACKER_COUNT - 1; t >= 0; t--) begin
       if (tracker_free[t]) begin
         free_found   = 1'b1;
         free_tracker = TRACKER_W'(t);
@@ -232,22 +236,51 @@ module bdn_fetch_tracker
 
   // Stale beats are told apart at the port. A second copy of a response can
   // sit in the skid while the tracker's new read is accepted, and would match
-  // that read by the time it leaves. A response dropped at its first beat is
-  // dropped to its last, because a copy can also go on after the new AR.
+  // that read by the time it leaves. The port therefore takes beats for a
+  // read only from its AR to its last beat or its timeout, whatever the
+  // tracker behind the skid still waits for. A burst dropped at its first
+  // beat is dropped to its last, because a copy can also go on after the new
+  // AR, and so is the rest of a read's own burst once the read has timed out.
+  // The drop flags are kept per generation, because the stale bursts of both
+  // generations of one tracker may arrive interleaved.
   assign port_fire = m_axi_rvalid && m_axi_rready;
   assign port_tracker = m_axi_rid[DRAM_ID_W-1:1];
   assign port_generation = m_axi_rid[0];
-  assign port_drop = !busy_q[port_tracker] || !issued_q[port_tracker]
+  assign port_drop = !port_open_q[port_tracker]
       || (generation_q[port_tracker] != port_generation)
-      || (drop_q[port_tracker] && (drop_generation_q[port_tracker] == port_generation));
+      || drop_q[port_tracker][port_generation];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      drop_q            <= '0;
-      drop_generation_q <= '0;
-    end else if (port_fire && port_drop) begin
-      drop_q[port_tracker]            <= !m_axi_rlast;
-      drop_generation_q[port_tracker] <= port_generation;
+      port_open_q  <= '0;
+      port_burst_q <= '0;
+      drop_q       <= '0;
+    end else begin
+      for (int t = 0; t < TRACKER_COUNT; t++) begin
+        logic port_here;
+        logic take_here;
+        logic burst_on;
+        port_here = port_fire && (port_tracker == TRACKER_W'(t));
+        take_here = port_here && !port_drop;
+        burst_on  = take_here ? !m_axi_rlast : port_burst_q[t];
+
+        if (ar_fire && (ar_tracker == TRACKER_W'(t))) begin
+          port_open_q[t] <= 1'b1;
+        end else if (expire[t] || (take_here && m_axi_rlast)) begin
+          port_open_q[t] <= 1'b0;
+        end
+
+        if (expire[t]) port_burst_q[t] <= 1'b0;
+        else if (take_here) port_burst_q[t] <= !m_axi_rlast;
+
+        for (int g = 0; g < 2; g++) begin
+          if (expire[t] && burst_on && (generation_q[t] == 1'(g))) begin
+            drop_q[t][g] <= 1'b1;
+          end else if (port_here && port_drop && (port_generation == 1'(g))) begin
+            drop_q[t][g] <= !m_axi_rlast;
+          end
+        end
+      end
     end
   end
 
@@ -274,7 +307,7 @@ module bdn_fetch_tracker
   always_comb begin
     timeout_found   = 1'b0;
     timeout_tracker = '0;
-    for (int t = TRACKERS - 1; t >= 0; t--) begin
+    for (int t = TRACKER_COUNT - 1; t >= 0; t--) begin
       if (expired_q[t]) begin
         timeout_found   = 1'b1;
         timeout_tracker = TRACKER_W'(t);
@@ -288,6 +321,14 @@ module bdn_fetch_tracker
   assign r_pop = r_take || (r_valid && !r_match);
   assign r_ready = r_pop;
   assign r_stale_end = r_valid && !r_match && r_last;
+  always_comb begin
+    for (int t = 0; t < TRACKER_COUNT; t++) begin
+      expire[t] = busy_q[t] && issued_q[t] && !expired_q[t] && (timer_q[t] == '0)
+          && !(ar_fire && (ar_tracker == TRACKER_W'(t)))
+          && !(r_take && r_last && (r_tracker == TRACKER_W'(t)));
+    end
+  end
+
   assign timeout_end = timeout_take && ((info_q[timeout_tracker].kind != READ_HEADER_ROW)
       || (beat_q[timeout_tracker] == WORD_INDEX_W'(7)));
 
@@ -331,7 +372,7 @@ module bdn_fetch_tracker
       timer_q      <= '0;
       beat_q       <= '0;
     end else begin
-      for (int t = 0; t < TRACKERS; t++) begin
+      for (int t = 0; t < TRACKER_COUNT; t++) begin
         logic allocate;
         logic beat_here;
         logic timeout_here;
@@ -368,7 +409,7 @@ module bdn_fetch_tracker
           issued_q[t] <= 1'b1;
           timer_q[t]  <= job_desc.read_timeout;
         end else if (busy_q[t] && issued_q[t] && !expired_q[t] && !(beat_here && r_last)) begin
-          if (timer_q[t] == '0) begin
+          if (expire[t]) begin
             expired_q[t]    <= 1'b1;
             quarantine_q[t] <= 1'b1;
             generation_q[t] <= !generation_q[t];
@@ -475,7 +516,7 @@ module bdn_fetch_tracker
   always_comb begin
     tracker_retire_busy = event_valid_q && event_q.kind == READ_FILL
         && event_q.pos.plane == retire_plane && event_q.pos.row <= retire_upto;
-    for (int t = 0; t < TRACKERS; t++) begin
+    for (int t = 0; t < TRACKER_COUNT; t++) begin
       if (busy_q[t] && info_q[t].kind == READ_FILL && info_q[t].pos.plane == retire_plane
           && info_q[t].pos.row <= retire_upto) begin
         tracker_retire_busy = 1'b1;

@@ -4,7 +4,9 @@ module bdn_fetch_tracker_formal
   import bdn_pkg::*;
   import bdn_fetch_pkg::*;
 #(
-    parameter int unsigned TIMEOUT = 2
+    parameter int unsigned TRACKER_COUNT = 2,
+    parameter int unsigned TIMEOUT = 1,
+    parameter bit INVARIANTS = 1'b0
 ) (
     input logic                           clk,
     input logic                           rst_n,
@@ -12,6 +14,8 @@ module bdn_fetch_tracker_formal
     input read_request_t                  prefetch_tracker_request,
     input logic                           miss_tracker_valid,
     input read_request_t                  miss_tracker_request,
+    input logic                           verify_tracker_valid,
+    input read_request_t                  verify_tracker_request,
     input logic                           m_axi_arready,
     input logic          [ DRAM_ID_W-1:0] m_axi_rid,
     input logic          [AXI_DATA_W-1:0] m_axi_rdata,
@@ -24,15 +28,34 @@ module bdn_fetch_tracker_formal
     input logic          [     ROW_W-1:0] retire_upto
 );
 
-  // Each read carries a tag of ours in its miss entry field, which the
-  // tracker hands back with every beat and timeout of that read
-  localparam int unsigned TAGS = 4;
-  localparam int unsigned TAG_BITS = 2;
-  localparam int unsigned AGE_W = 8;
+  // Every read carries a tag of ours in its miss entry field, which the
+  // tracker hands back with each of its beats and timeouts. Every response
+  // beat carries its owner's tag in its low data bits, so a beat that reaches
+  // an event names the read it was sent for.
+  localparam int unsigned TAG_W = MISS_W;
+  localparam int unsigned TAGS = 1 << TAG_W;
+  localparam int unsigned IDS = 2 * TRACKER_COUNT;
+  localparam int unsigned AGE_W = 4;
+  localparam int unsigned R_W = 1 + DRAM_ID_W + AXI_DATA_W + 2 + 1;
+
+  typedef struct packed {
+    logic valid;
+    logic [TAG_W-1:0] tag;
+  } owner_t;
+
+  typedef struct packed {
+    logic dropped;
+    logic [DRAM_ID_W-1:0] id;
+    logic [AXI_DATA_W-1:TAG_W+1] unused;
+    owner_t owner;
+    logic [1:0] resp;
+    logic last;
+  } skid_entry_t;
 
   job_desc_t job_desc;
   logic tracker_prefetch_ready;
   logic tracker_miss_ready;
+  logic tracker_verify_ready;
   logic [DRAM_ID_W-1:0] m_axi_arid;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [DRAM_ADDR_W-1:0] m_axi_araddr;
@@ -60,7 +83,9 @@ module bdn_fetch_tracker_formal
     job_desc.read_timeout = TIMEOUT_W'(TIMEOUT);
   end
 
-  bdn_fetch_tracker u_dut (
+  bdn_fetch_tracker #(
+      .TRACKER_COUNT(TRACKER_COUNT)
+  ) u_dut (
       .clk                     (clk),
       .rst_n                   (rst_n),
       .job_desc                (job_desc),
@@ -70,9 +95,9 @@ module bdn_fetch_tracker_formal
       .miss_tracker_valid      (miss_tracker_valid),
       .miss_tracker_request    (miss_tracker_request),
       .tracker_miss_ready      (tracker_miss_ready),
-      .verify_tracker_valid    (1'b0),
-      .verify_tracker_request  ('0),
-      .tracker_verify_ready    (),
+      .verify_tracker_valid    (verify_tracker_valid),
+      .verify_tracker_request  (verify_tracker_request),
+      .tracker_verify_ready    (tracker_verify_ready),
       .m_axi_arid              (m_axi_arid),
       .m_axi_araddr            (m_axi_araddr),
       .m_axi_arlen             (m_axi_arlen),
@@ -109,29 +134,35 @@ module bdn_fetch_tracker_formal
 
   always_ff @(posedge clk) init_q <= 1'b0;
 
-  // Request side
+  // Requests and handshakes
   logic miss_fire;
+  logic verify_fire;
   logic prefetch_fire;
   logic request_fire;
-  logic [TAG_BITS-1:0] request_tag;
+  logic [TAG_W-1:0] request_tag;
   logic ar_fire;
+  logic port_fire;
   logic end_fire;
-  logic [TAG_BITS-1:0] event_tag;
+  logic [TAG_W-1:0] event_tag;
+  logic [DRAM_ID_W-1:0] new_id;
 
   assign miss_fire = miss_tracker_valid && tracker_miss_ready;
+  assign verify_fire = verify_tracker_valid && tracker_verify_ready;
   assign prefetch_fire = prefetch_tracker_valid && tracker_prefetch_ready;
-  assign request_fire = miss_fire || prefetch_fire;
-  assign request_tag = miss_fire ? miss_tracker_request.entry[TAG_BITS-1:0]
-      : prefetch_tracker_request.entry[TAG_BITS-1:0];
+  assign request_fire = miss_fire || verify_fire || prefetch_fire;
+  assign request_tag = miss_fire ? miss_tracker_request.entry
+      : verify_fire ? verify_tracker_request.entry : prefetch_tracker_request.entry;
   assign ar_fire = m_axi_arvalid && m_axi_arready;
-  assign event_tag = tracker_event.entry[TAG_BITS-1:0];
+  assign port_fire = m_axi_rvalid && m_axi_rready;
+  assign event_tag = tracker_event.entry;
   assign end_fire = tracker_event_fire && tracker_event.last;
+  assign new_id = {u_dut.free_tracker, u_dut.generation_q[u_dut.free_tracker]};
 
-  // Reads in flight, by tag
+  // Reads by tag: requested, address accepted, cycles since the address
   logic [TAGS-1:0] open_q;
   logic [TAGS-1:0] issued_q;
   logic [TAGS-1:0][AGE_W-1:0] age_q;
-  logic [TAG_BITS-1:0] address_tag_q;
+  logic [TAG_W-1:0] address_tag_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -141,36 +172,77 @@ module bdn_fetch_tracker_formal
       if (request_fire) address_tag_q <= request_tag;
       for (int t = 0; t < TAGS; t++) begin
         if (issued_q[t] && age_q[t] != '1) age_q[t] <= age_q[t] + 1'b1;
-        if (ar_fire && address_tag_q == TAG_BITS'(t)) begin
+        if (ar_fire && address_tag_q == TAG_W'(t)) begin
           issued_q[t] <= 1'b1;
           age_q[t]    <= '0;
         end
-        if (end_fire && event_tag == TAG_BITS'(t)) begin
+        if (end_fire && event_tag == TAG_W'(t)) begin
           open_q[t]   <= 1'b0;
           issued_q[t] <= 1'b0;
         end
-        if (request_fire && request_tag == TAG_BITS'(t)) open_q[t] <= 1'b1;
+        if (request_fire && request_tag == TAG_W'(t)) open_q[t] <= 1'b1;
       end
     end
   end
 
+  // Responses by ID. A burst belongs to the latest read whose address was
+  // accepted with its ID before the burst's first beat, and bursts of one ID
+  // do not interleave, so a beat that follows a beat without last continues
+  // that burst.
+  owner_t [IDS-1:0] latest_q;
+  logic [IDS-1:0] burst_q;
+  owner_t [IDS-1:0] burst_owner_q;
+  owner_t port_owner;
+
+  assign port_owner = burst_q[m_axi_rid] ? burst_owner_q[m_axi_rid] : latest_q[m_axi_rid];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      latest_q <= '0;
+      burst_q  <= '0;
+    end else begin
+      for (int i = 0; i < IDS; i++) begin
+        if (port_fire && m_axi_rid == DRAM_ID_W'(i)) begin
+          burst_q[i] <= !m_axi_rlast;
+          if (!burst_q[i]) burst_owner_q[i] <= port_owner;
+        end
+        if (ar_fire && m_axi_arid == DRAM_ID_W'(i)) begin
+          latest_q[i] <= '{valid: 1'b1, tag: address_tag_q};
+        end
+      end
+    end
+  end
+
+  // Skid entries as seen from outside
+  skid_entry_t skid_main;
+  skid_entry_t skid_spare;
+
+  assign skid_main  = u_dut.u_r_skid.main_data_q;
+  assign skid_spare = u_dut.u_r_skid.spare_data_q;
+
   // Environment
+  function automatic logic tag_taken(input logic [TAG_W-1:0] tag);
+    tag_taken = open_q[tag] || (latest_q[new_id].valid && latest_q[new_id].tag == tag)
+        || (burst_q[new_id] && burst_owner_q[new_id].valid && burst_owner_q[new_id].tag == tag)
+        || (u_dut.u_r_skid.main_valid_q && skid_main.id == new_id
+            && skid_main.owner.valid && skid_main.owner.tag == tag)
+        || (u_dut.u_r_skid.spare_valid_q && skid_spare.id == new_id
+            && skid_spare.owner.valid && skid_spare.owner.tag == tag)
+        || (u_dut.event_q.entry == tag);
+    for (int k = 0; k < TRACKER_COUNT; k++) begin
+      if (u_dut.info_q[k].entry == tag) tag_taken = 1'b1;
+    end
+  endfunction
+
   always_comb begin
     assume (rst_n == !init_q);
-    if (miss_tracker_valid) begin
-      assume (miss_tracker_request.entry[MISS_W-1:TAG_BITS] == '0);
-      assume (!open_q[miss_tracker_request.entry[TAG_BITS-1:0]]);
-      assume (miss_tracker_request.header.sectors >= SECTORS_W'(1));
-      assume (miss_tracker_request.header.sectors <= SECTORS_W'(MAX_SECTORS));
-    end
-    if (prefetch_tracker_valid) begin
-      assume (prefetch_tracker_request.entry[MISS_W-1:TAG_BITS] == '0);
-      assume (!open_q[prefetch_tracker_request.entry[TAG_BITS-1:0]]);
-      assume (prefetch_tracker_request.header.sectors >= SECTORS_W'(1));
-      assume (prefetch_tracker_request.header.sectors <= SECTORS_W'(MAX_SECTORS));
-    end
-    if (miss_tracker_valid && prefetch_tracker_valid) begin
-      assume (miss_tracker_request.entry != prefetch_tracker_request.entry);
+    if (miss_tracker_valid) assume (!tag_taken(miss_tracker_request.entry));
+    if (verify_tracker_valid) assume (!tag_taken(verify_tracker_request.entry));
+    if (prefetch_tracker_valid) assume (!tag_taken(prefetch_tracker_request.entry));
+    if (m_axi_rvalid) begin
+      assume (m_axi_rid < DRAM_ID_W'(IDS));
+      assume (m_axi_rdata[TAG_W:0] == port_owner);
+      assume (m_axi_rdata[AXI_DATA_W-1:TAG_W+1] == '0);
     end
   end
 
@@ -178,33 +250,175 @@ module bdn_fetch_tracker_formal
   // in the event register
   logic [TAGS-1:0] tag_expired;
   logic [TAGS-1:0] tag_ending;
+  owner_t event_owner;
 
   always_comb begin
     tag_expired = '0;
-    for (int k = 0; k < TRACKERS; k++) begin
-      if (u_dut.busy_q[k] && u_dut.expired_q[k]) begin
-        tag_expired[u_dut.info_q[k].entry[TAG_BITS-1:0]] = 1'b1;
-      end
+    for (int k = 0; k < TRACKER_COUNT; k++) begin
+      if (u_dut.busy_q[k] && u_dut.expired_q[k]) tag_expired[u_dut.info_q[k].entry] = 1'b1;
     end
     tag_ending = '0;
-    if (u_dut.event_valid_q && u_dut.event_q.last) begin
-      tag_ending[u_dut.event_q.entry[TAG_BITS-1:0]] = 1'b1;
-    end
+    if (u_dut.event_valid_q && u_dut.event_q.last) tag_ending[u_dut.event_q.entry] = 1'b1;
   end
+
+  assign event_owner = tracker_event.data[TAG_W:0];
 
   // Properties
   always_comb begin
     if (rst_n) begin
-      // No beat or timeout for a read that has ended or never started
+      // No beat, timeout or end of a read that has ended or was never issued
       if (tracker_event_fire) begin
         assert (open_q[event_tag]);
         assert (issued_q[event_tag]);
+      end
+
+      // Data only from the read's own response
+      if (tracker_event_fire && tracker_event.has_data) begin
+        assert (event_owner.valid && event_owner.tag == event_tag);
       end
 
       // An issued read has ended, expired or is inside its timeout
       for (int t = 0; t < TAGS; t++) begin
         if (issued_q[t] && age_q[t] > AGE_W'(TIMEOUT + 1)) begin
           assert (tag_expired[t] || tag_ending[t]);
+        end
+      end
+    end
+  end
+
+  // Strengthening invariants, which tie the trackers, the port, the skid
+  // and the event register to the reads and bursts above
+  function automatic logic [TRACKER_W-1:0] id_tracker(input logic [DRAM_ID_W-1:0] id);
+    id_tracker = id[DRAM_ID_W-1:1];
+  endfunction
+
+  function automatic logic entry_match(input skid_entry_t entry);
+    logic [TRACKER_W-1:0] k;
+    k = id_tracker(entry.id);
+    entry_match = !entry.dropped && u_dut.busy_q[k] && u_dut.issued_q[k] && !u_dut.expired_q[k]
+        && (u_dut.generation_q[k] == entry.id[0]);
+  endfunction
+
+  function automatic logic entry_owned(input skid_entry_t entry);
+    entry_owned = entry.owner.valid
+        && (entry.owner.tag == u_dut.info_q[id_tracker(entry.id)].entry);
+  endfunction
+
+  logic [TRACKER_W-1:0] address_tracker;
+  logic [TRACKER_W-1:0] main_tracker;
+  logic [TRACKER_W-1:0] spare_tracker;
+  logic main_valid;
+  logic spare_valid;
+
+  assign address_tracker = id_tracker(m_axi_arid);
+  assign main_tracker = id_tracker(skid_main.id);
+  assign spare_tracker = id_tracker(skid_spare.id);
+  assign main_valid = u_dut.u_r_skid.main_valid_q;
+  assign spare_valid = u_dut.u_r_skid.spare_valid_q;
+
+  always_comb begin
+    if (INVARIANTS && rst_n) begin
+      // Address register
+      if (m_axi_arvalid) begin
+        assert (address_tracker < TRACKER_W'(TRACKER_COUNT));
+        assert (u_dut.busy_q[address_tracker] && !u_dut.issued_q[address_tracker]);
+        assert (m_axi_arid[0] == u_dut.generation_q[address_tracker]);
+        assert (address_tag_q == u_dut.info_q[address_tracker].entry);
+      end
+
+      for (int k = 0; k < TRACKER_COUNT; k++) begin
+        // Tracker states
+        assert (u_dut.timer_q[k] <= TIMEOUT_W'(TIMEOUT));
+        if (u_dut.busy_q[k] && !u_dut.issued_q[k]) begin
+          assert (m_axi_arvalid && address_tracker == TRACKER_W'(k));
+        end
+        if (u_dut.issued_q[k] || u_dut.expired_q[k]) assert (u_dut.busy_q[k]);
+        if (u_dut.expired_q[k]) assert (u_dut.issued_q[k]);
+        if (u_dut.port_open_q[k]) begin
+          assert (u_dut.busy_q[k] && u_dut.issued_q[k] && !u_dut.expired_q[k]);
+        end
+        if (u_dut.port_burst_q[k]) assert (u_dut.port_open_q[k]);
+
+        // Tags of busy trackers are open, issued with the tracker, and unique
+        if (u_dut.busy_q[k]) begin
+          assert (open_q[u_dut.info_q[k].entry]);
+          assert (issued_q[u_dut.info_q[k].entry] == u_dut.issued_q[k]);
+          if (u_dut.event_valid_q && u_dut.event_q.last) begin
+            assert (u_dut.event_q.entry != u_dut.info_q[k].entry);
+          end
+          for (int j = 0; j < k; j++) begin
+            if (u_dut.busy_q[j]) assert (u_dut.info_q[j].entry != u_dut.info_q[k].entry);
+          end
+        end
+
+        // Age of a running read against its timer
+        if (u_dut.busy_q[k] && u_dut.issued_q[k] && !u_dut.expired_q[k]) begin
+          assert (age_q[u_dut.info_q[k].entry] + AGE_W'(u_dut.timer_q[k]) == AGE_W'(TIMEOUT));
+        end
+
+        // Port: the latest read with the tracker's ID is its open read, and a
+        // burst on that ID that is not being dropped is that read's own
+        if (u_dut.port_open_q[k]) begin
+          assert (latest_q[{k[TRACKER_W-1:0], u_dut.generation_q[k]}]
+              == {1'b1, u_dut.info_q[k].entry});
+        end
+        if (u_dut.port_burst_q[k]) begin
+          assert (burst_q[{k[TRACKER_W-1:0], u_dut.generation_q[k]}]);
+          assert (!u_dut.drop_q[k][u_dut.generation_q[k]]);
+          assert (burst_owner_q[{k[TRACKER_W-1:0], u_dut.generation_q[k]}]
+              == {1'b1, u_dut.info_q[k].entry});
+        end
+        for (int g = 0; g < 2; g++) begin
+          if (burst_q[{k[TRACKER_W-1:0], 1'(g)}] && !u_dut.drop_q[k][g]) begin
+            assert (u_dut.port_burst_q[k] && u_dut.generation_q[k] == 1'(g));
+          end
+        end
+      end
+
+      // Open and issued tags belong to a busy tracker or to the end waiting
+      // in the event register
+      for (int t = 0; t < TAGS; t++) begin
+        if (open_q[t] || issued_q[t]) begin
+          logic found;
+          found = u_dut.event_valid_q && u_dut.event_q.last && u_dut.event_q.entry == TAG_W'(t);
+          for (int k = 0; k < TRACKER_COUNT; k++) begin
+            if (u_dut.busy_q[k] && u_dut.info_q[k].entry == TAG_W'(t)) found = 1'b1;
+          end
+          assert (found);
+        end
+        if (issued_q[t]) assert (open_q[t]);
+      end
+
+      // Event register
+      if (u_dut.event_valid_q) begin
+        assert (open_q[u_dut.event_q.entry] && issued_q[u_dut.event_q.entry]);
+        if (u_dut.event_q.has_data) begin
+          assert (u_dut.event_q.data[TAG_W:0] == {1'b1, u_dut.event_q.entry});
+        end
+      end
+
+      // Skid entries: a beat taken at the port for a read still matches only
+      // that read, and one waiting behind a held beat leaves before its
+      // tracker could issue its generation again
+      if (spare_valid) assert (main_valid);
+      if (main_valid) begin
+        assert (skid_main.id < DRAM_ID_W'(IDS));
+        if (entry_match(skid_main)) assert (entry_owned(skid_main));
+      end
+      if (spare_valid) begin
+        assert (skid_spare.id < DRAM_ID_W'(IDS));
+        if (entry_match(skid_spare)) assert (entry_owned(skid_spare));
+        if (!skid_spare.dropped
+            && u_dut.generation_q[spare_tracker] == skid_spare.id[0]) begin
+          assert (entry_match(skid_spare));
+        end
+        if (entry_match(skid_main)) begin
+          assert (u_dut.timer_q[main_tracker] < TIMEOUT_W'(TIMEOUT));
+          if (!skid_spare.dropped && u_dut.busy_q[spare_tracker]
+              && u_dut.issued_q[spare_tracker] && !u_dut.expired_q[spare_tracker]
+              && u_dut.generation_q[spare_tracker] != skid_spare.id[0]) begin
+            assert (u_dut.timer_q[main_tracker] < u_dut.timer_q[spare_tracker]);
+          end
         end
       end
     end

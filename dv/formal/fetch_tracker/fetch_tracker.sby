@@ -1,19 +1,29 @@
 [tasks]
 bmc
+prove
+pdr
 cover
 
 [options]
 bmc: mode bmc
-bmc: depth 10
+bmc: depth 30
+prove: mode prove
+prove: depth 4
+pdr: mode prove
 cover: mode cover
 cover: depth 16
 
 [engines]
-bmc: abc bmc3
+bmc: smtbmc yices
+prove: smtbmc yices
+pdr: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang --top bdn_fetch_tracker_formal bdn_pkg.sv bdn_fetch_pkg.sv bdn_skid.sv bdn_fifo.sv bdn_fetch_tracker.sv bdn_fetch_tracker_formal.sv
+bmc: read_slang --top bdn_fetch_tracker_formal -G TRACKER_COUNT=3 -G TIMEOUT=1 bdn_pkg.sv bdn_fetch_pkg.sv bdn_skid.sv bdn_fifo.sv bdn_fetch_tracker.sv bdn_fetch_tracker_formal.sv
+prove: read_slang --top bdn_fetch_tracker_formal -G TRACKER_COUNT=2 -G TIMEOUT=1 -G INVARIANTS=1 bdn_pkg.sv bdn_fetch_pkg.sv bdn_skid.sv bdn_fifo.sv bdn_fetch_tracker.sv bdn_fetch_tracker_formal.sv
+pdr: read_slang --top bdn_fetch_tracker_formal -G TRACKER_COUNT=2 -G TIMEOUT=1 bdn_pkg.sv bdn_fetch_pkg.sv bdn_skid.sv bdn_fifo.sv bdn_fetch_tracker.sv bdn_fetch_tracker_formal.sv
+cover: read_slang --top bdn_fetch_tracker_formal -G TRACKER_COUNT=2 -G TIMEOUT=1 bdn_pkg.sv bdn_fetch_pkg.sv bdn_skid.sv bdn_fifo.sv bdn_fetch_tracker.sv bdn_fetch_tracker_formal.sv
 prep -top bdn_fetch_tracker_formal
 
 [files]
