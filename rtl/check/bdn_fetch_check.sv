@@ -47,6 +47,18 @@ module bdn_fetch_check
     input logic [TRACKER_W-1:0] tracker_beat_id,
     input logic                 tracker_timeout_end,
     input logic [TRACKER_W-1:0] tracker_timeout_id,
+    input logic [DRAM_ID_W-1:0] m_axi_rid,
+    input logic                 m_axi_rlast,
+    input logic [TIMEOUT_W-1:0] read_timeout,
+    input logic [ TRACKERS-1:0] tracker_issued,
+    input logic [ TRACKERS-1:0] tracker_expired,
+    input logic                 tracker_event_load,
+    input logic [TRACKER_W-1:0] tracker_event_source,
+    input logic                 tracker_event_fire,
+    input logic                 tracker_event_last,
+    input logic                 tracker_skid_pop,
+    input logic                 tracker_take,
+    input logic [TRACKER_W-1:0] tracker_take_id,
 
     // Miss buffer internals
     input logic [             2:0]             miss_release_valid,
@@ -223,6 +235,109 @@ module bdn_fetch_check
 
   wire unused_ok = m_axi_rvalid ^ m_axi_rready;
 
+  // Read ends, read by read. Every allocation starts a new read number on
+  // its tracker, and a response burst belongs to the latest read accepted
+  // with its ID when the burst's first beat arrives. The response skid is
+  // shadowed with the owner of each beat.
+  int read_number_q[TRACKERS];
+  int issued_number_q[TRACKERS];
+  int ended_number_q[TRACKERS];
+  int latest_number_q[2*TRACKERS];
+  int burst_number_q[2*TRACKERS];
+  logic [2*TRACKERS-1:0] response_burst_q;
+  int response_owner_q[$];
+  int take_owner_q;
+  int event_number_q;
+  logic [TRACKER_W-1:0] event_tracker_q;
+  logic [TRACKERS-1:0][TIMEOUT_W-1:0] running_q;
+  logic [TRACKERS-1:0][TIMEOUT_W-1:0] running_limit_q;
+  logic response_fire;
+  int response_owner;
+  logic [TRACKER_W-1:0] address_tracker;
+
+  assign response_fire = m_axi_rvalid && m_axi_rready;
+  assign response_owner = response_burst_q[m_axi_rid] ? burst_number_q[m_axi_rid]
+      : latest_number_q[m_axi_rid];
+  assign address_tracker = m_axi_arid[DRAM_ID_W-1:1];
+
+  // The skid shadow is a queue, so its head is registered once the cycle's
+  // pop and push are done
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      response_owner_q.delete();
+      take_owner_q <= -1;
+    end else begin
+      if (tracker_skid_pop && response_owner_q.size() != 0) void'(response_owner_q.pop_front());
+      if (response_fire) response_owner_q.push_back(response_owner);
+      take_owner_q <= (response_owner_q.size() != 0) ? response_owner_q[0] : -1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_number_q <= '{default: 0};
+      issued_number_q <= '{default: 0};
+      ended_number_q <= '{default: 0};
+      latest_number_q <= '{default: 0};
+      burst_number_q <= '{default: 0};
+      response_burst_q <= '0;
+      event_number_q <= 0;
+      event_tracker_q <= '0;
+      running_q <= '0;
+      running_limit_q <= '0;
+    end else begin
+      if (tracker_event_fire && tracker_event_last) begin
+        ended_number_q[event_tracker_q] <= event_number_q;
+      end
+      if (tracker_event_load) begin
+        event_tracker_q <= tracker_event_source;
+        event_number_q  <= read_number_q[tracker_event_source];
+      end
+      if (response_fire) begin
+        response_burst_q[m_axi_rid] <= !m_axi_rlast;
+        if (!response_burst_q[m_axi_rid]) begin
+          burst_number_q[m_axi_rid] <= latest_number_q[m_axi_rid];
+        end
+      end
+      for (int t = 0; t < TRACKERS; t++) begin
+        if (tracker_busy[t] && tracker_issued[t] && !tracker_expired[t]) begin
+          running_q[t] <= running_q[t] + 1'b1;
+        end
+      end
+      if (m_axi_arvalid && m_axi_arready) begin
+        issued_number_q[address_tracker] <= read_number_q[address_tracker];
+        latest_number_q[m_axi_arid] <= read_number_q[address_tracker];
+        running_q[address_tracker] <= '0;
+        running_limit_q[address_tracker] <= read_timeout;
+      end
+      if (tracker_request_fire) begin
+        read_number_q[tracker_allocated] <= read_number_q[tracker_allocated] + 1;
+      end
+    end
+  end
+
+  // Every event belongs to the oldest read of its tracker that has not
+  // ended, and that read was issued
+  read_event_issued :
+  assert property (tracker_event_fire |-> event_number_q == ended_number_q[event_tracker_q] + 1
+      && event_number_q <= issued_number_q[event_tracker_q]);
+  read_load_issued :
+  assert property (tracker_event_load |->
+      issued_number_q[tracker_event_source] == read_number_q[tracker_event_source]
+      && ended_number_q[tracker_event_source] < read_number_q[tracker_event_source]);
+
+  // Beats reach only the read whose response they are
+  read_take_owner :
+  assert property (tracker_take |-> take_owner_q == read_number_q[tracker_take_id]
+      && issued_number_q[tracker_take_id] == read_number_q[tracker_take_id]);
+
+  // An issued read expires within its timeout, unless it has ended
+  for (genvar t = 0; t < TRACKERS; t++) begin : g_read_timeout
+    read_expires :
+    assert property (tracker_busy[t] && tracker_issued[t] && !tracker_expired[t]
+        |-> running_q[t] <= running_limit_q[t]);
+  end
+
 endmodule
 
 bind bdn_fetch bdn_fetch_check u_fetch_check (
@@ -263,6 +378,18 @@ bind bdn_fetch bdn_fetch_check u_fetch_check (
     .tracker_beat_id     (u_tracker.r_tracker),
     .tracker_timeout_end (u_tracker.timeout_end),
     .tracker_timeout_id  (u_tracker.timeout_tracker),
+    .m_axi_rid           (m_axi_rid),
+    .m_axi_rlast         (m_axi_rlast),
+    .read_timeout        (job_desc.read_timeout),
+    .tracker_issued      (u_tracker.issued_q),
+    .tracker_expired     (u_tracker.expired_q),
+    .tracker_event_load  (u_tracker.event_load && (u_tracker.timeout_take || u_tracker.r_take)),
+    .tracker_event_source(u_tracker.timeout_take ? u_tracker.timeout_tracker : u_tracker.r_tracker),
+    .tracker_event_fire  (u_tracker.tracker_event_fire),
+    .tracker_event_last  (u_tracker.tracker_event.last),
+    .tracker_skid_pop    (u_tracker.r_valid && u_tracker.r_ready),
+    .tracker_take        (u_tracker.r_take),
+    .tracker_take_id     (u_tracker.r_tracker),
     .miss_release_valid  (u_miss.miss_release_valid),
     .miss_release_entry  (u_miss.miss_release_entry),
     .miss_refs           (u_miss.refs_q),

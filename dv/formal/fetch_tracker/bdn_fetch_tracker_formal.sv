@@ -404,10 +404,17 @@ module bdn_fetch_tracker_formal
       if (main_valid) begin
         assert (skid_main.id < DRAM_ID_W'(IDS));
         if (entry_match(skid_main)) assert (entry_owned(skid_main));
+        if (entry_match(skid_main) && skid_main.last) begin
+          assert (!u_dut.port_open_q[main_tracker]);
+          if (spare_valid) assert (skid_spare.dropped || spare_tracker != main_tracker);
+        end
       end
       if (spare_valid) begin
         assert (skid_spare.id < DRAM_ID_W'(IDS));
         if (entry_match(skid_spare)) assert (entry_owned(skid_spare));
+        if (entry_match(skid_spare) && skid_spare.last) begin
+          assert (!u_dut.port_open_q[spare_tracker]);
+        end
         if (!skid_spare.dropped
             && u_dut.generation_q[spare_tracker] == skid_spare.id[0]) begin
           assert (entry_match(skid_spare));
@@ -424,12 +431,18 @@ module bdn_fetch_tracker_formal
     end
   end
 
-  // Reachability of an end by data, an end by timeout and a dropped response
+  // Reachability of an end by data, an end by timeout, a dropped response, a
+  // verify read, the eighth timeout of a header row, and a stale beat with
+  // the ID of an open read
   always_comb begin
     if (rst_n) begin
       cover (end_fire && tracker_event.has_data);
       cover (end_fire && !tracker_event.has_data);
       cover (fch_job_stale);
+      cover (verify_fire);
+      cover (end_fire && !tracker_event.has_data && tracker_event.kind == READ_HEADER_ROW);
+      cover (port_fire && u_dut.port_drop && u_dut.port_open_q[id_tracker(m_axi_rid)]
+          && u_dut.generation_q[id_tracker(m_axi_rid)] == m_axi_rid[0]);
     end
   end
 

@@ -1,28 +1,24 @@
 [tasks]
-bmc
 prove
-pdr
+short
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 30
 prove: mode prove
 prove: depth 4
-pdr: mode prove
+short: mode prove
+short: depth 4
 cover: mode cover
-cover: depth 16
+cover: depth 20
 
 [engines]
-bmc: smtbmc yices
 prove: smtbmc yices
-pdr: abc pdr
+short: smtbmc yices
 cover: smtbmc yices
 
 [script]
-bmc: read_slang --top bdn_fetch_tracker_formal -G TRACKER_COUNT=3 -G TIMEOUT=1 bdn_pkg.sv bdn_fetch_pkg.sv bdn_skid.sv bdn_fifo.sv bdn_fetch_tracker.sv bdn_fetch_tracker_formal.sv
-prove: read_slang --top bdn_fetch_tracker_formal -G TRACKER_COUNT=2 -G TIMEOUT=1 -G INVARIANTS=1 bdn_pkg.sv bdn_fetch_pkg.sv bdn_skid.sv bdn_fifo.sv bdn_fetch_tracker.sv bdn_fetch_tracker_formal.sv
-pdr: read_slang --top bdn_fetch_tracker_formal -G TRACKER_COUNT=2 -G TIMEOUT=1 bdn_pkg.sv bdn_fetch_pkg.sv bdn_skid.sv bdn_fifo.sv bdn_fetch_tracker.sv bdn_fetch_tracker_formal.sv
+prove: read_slang --top bdn_fetch_tracker_formal -G TRACKER_COUNT=3 -G TIMEOUT=3 -G INVARIANTS=1 bdn_pkg.sv bdn_fetch_pkg.sv bdn_skid.sv bdn_fifo.sv bdn_fetch_tracker.sv bdn_fetch_tracker_formal.sv
+short: read_slang --top bdn_fetch_tracker_formal -G TRACKER_COUNT=2 -G TIMEOUT=1 -G INVARIANTS=1 bdn_pkg.sv bdn_fetch_pkg.sv bdn_skid.sv bdn_fifo.sv bdn_fetch_tracker.sv bdn_fetch_tracker_formal.sv
 cover: read_slang --top bdn_fetch_tracker_formal -G TRACKER_COUNT=2 -G TIMEOUT=1 bdn_pkg.sv bdn_fetch_pkg.sv bdn_skid.sv bdn_fifo.sv bdn_fetch_tracker.sv bdn_fetch_tracker_formal.sv
 prep -top bdn_fetch_tracker_formal
 

@@ -24,6 +24,7 @@ module bdn_fetch_tb;
     bit late;
     bit near_timeout;
     bit replay;
+    bit echo;
   } response_t;
 
   typedef struct {
@@ -927,6 +928,18 @@ module bdn_fetch_tb;
   bit replay_started = 1'b0;
   response_t finished[int];
 
+  // With +echo=N the model sends N more duplicates, each as soon as the
+  // last beat of the response it copies has gone out, and holds the duplicate's later
+  // beats for 10 to 30 cycles. The tracker is often given a new read of the
+  // same ID and generation in that gap, which must not take them.
+  int echo_budget;
+  int echoes_sent = 0;
+  int echoes_across = 0;
+
+  initial begin
+    if (!$value$plusargs("echo=%d", echo_budget)) echo_budget = 0;
+  end
+
   initial begin
     if (!$value$plusargs("replay=%d", replay_budget)) replay_budget = 0;
     if (!$value$plusargs("replay_id=%h", replay_id)) replay_id = -1;
@@ -1011,9 +1024,14 @@ module bdn_fetch_tb;
             error: error,
             late: drop,
             near_timeout: 1'b0,
-            replay: 1'b0
+            replay: 1'b0,
+            echo: 1'b0
         };
         ar_count++;
+        foreach (responses[i]) begin
+          if (responses[i].echo && responses[i].id == m_axi_arid && responses[i].sent != 0)
+            echoes_across++;
+        end
         if (drop) begin
           response.due = cycle + TIMEOUT + 40 + ($urandom % 40);
           late_count++;
@@ -1055,11 +1073,28 @@ module bdn_fetch_tb;
       if (m_axi_rvalid && m_axi_rready) begin
         presenting = 1'b0;
         responses[present_index].sent++;
-        if (responses[present_index].replay) replay_started = 1'b1;
+        if (!responses[present_index].echo) begin
+          if (responses[present_index].replay) replay_started = 1'b1;
+        end else if (responses[present_index].sent == 1) begin
+          responses[present_index].due = cycle + 10 + ($urandom % 21);
+        end
         if (responses[present_index].sent == responses[present_index].len) begin
-          if (responses[present_index].replay) replay_active = 1'b0;
-          else finished[int'(responses[present_index].id)] = responses[present_index];
+          response_t copy;
+          copy = responses[present_index];
+          if (!copy.replay) finished[int'(copy.id)] = copy;
+          else if (!copy.echo) replay_active = 1'b0;
           responses.delete(present_index);
+
+          // Duplicate just behind the last beat
+          if (!copy.replay && echoes_sent < echo_budget && copy.len > 1) begin
+            copy.sent = 0;
+            copy.due = cycle;
+            copy.error = 1'b0;
+            copy.replay = 1'b1;
+            copy.echo = 1'b1;
+            responses.push_front(copy);
+            echoes_sent++;
+          end
         end
       end
       if (!presenting) begin
@@ -1070,7 +1105,7 @@ module bdn_fetch_tb;
           older_same_id = 1'b0;
 
           // Beats of one ID stay in order once a duplicate can share it
-          if (replay_open)
+          if (replay_open || echo_budget > 0)
             for (int j = 0; j < i; j++) if (responses[j].id == responses[i].id) older_same_id = 1'b1;
           if (responses[i].due <= cycle && !older_same_id) eligible.push_back(i);
         end
@@ -1582,6 +1617,13 @@ module bdn_fetch_tb;
       // Every duplicate and every late response of a timed-out read is dropped
       if (replay_open && stale_count != replays_sent + late_count)
         fail($sformatf("%0d stale responses, %0d expected", stale_count, replays_sent + late_count));
+    end
+    if (echo_budget > 0) begin
+      $display("echo: %0d duplicates sent, %0d across a new AR of their ID, %0d stale responses",
+               echoes_sent, echoes_across, stale_count);
+      if (echoes_across == 0) fail("no duplicate went on across a new AR of its ID");
+      if (stale_count != echoes_sent + late_count)
+        fail($sformatf("%0d stale responses, %0d expected", stale_count, echoes_sent + late_count));
     end
     if (real_ring) $display("ring: %0d cycles checked against the model", ring_checks);
     $display(

@@ -80,6 +80,10 @@ run ring_lost_s16 +seed=16 +rate=20 +lost +real_ring
 run replay_s17 +seed=17 +rate=30 +replay=40
 run ring_replay_s18 +seed=18 +rate=10 +replay=40 +real_ring +luma_sectors=1024
 run replay_open_s19 +seed=19 +rate=30 +replay=40 +replay_open
+# Duplicates just behind their original, whose later beats arrive after the
+# tracker's next read of the same ID and generation is issued
+run echo_s22 +seed=22 +rate=30 +echo=60
+run ring_echo_s23 +seed=23 +rate=10 +echo=60 +real_ring +luma_sectors=1024
 # Luma skips 296 rows of a tall frame while chroma hits go on
 run tall_s19 +seed=19 +rate=20 +tall
 run ring_tall_s20 +seed=20 +rate=20 +tall +real_ring +luma_sectors=1024
