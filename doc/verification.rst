@@ -210,3 +210,55 @@ the tile that went in (``assert_round_trip``). The decompressor's checker
 times one tile at a time from the take of its row 0, or from the last cycle in
 which a record load or the output held the unit, to the last pair of its last
 row, and fails past 40 cycles.
+
+The read-end harness in ``dv/formal/fetch_tracker`` drives the tracker pool
+(``bdn_fetch_tracker``) through its prefetch, miss and verify request ports
+and a DRAM read channel whose inputs are free in every cycle. The ring fill
+port and the fault queue may hold the pool at will. The module takes the
+number of trackers as a parameter, 32 by default, and the harness builds it
+smaller with a short read timeout:
+
+=========  ========  ============  ====================
+Task       Trackers  Read timeout  Engine
+=========  ========  ============  ====================
+``prove``  3         3 cycles      k-induction, depth 4
+``short``  2         1 cycle       k-induction, depth 4
+=========  ========  ============  ====================
+
+Each request carries a tag of the harness in its miss entry field, and each
+response beat carries, in its low data bits, the tag of the read it belongs
+to. A burst belongs to the latest read whose AR was accepted with the burst's
+ID before its first beat, and bursts of one ID do not interleave. Nothing else
+is assumed about DRAM. A burst may be a copy of an earlier one, may come long
+after its read timed out, may name a tracker with no read, may have any
+length and may stop halfway for any time. The harness picks request tags so
+that a beat and a read that could be confused never share a tag. Note that a
+copy that starts after its ID has been issued again is, by this rule, the new
+read's response, because no tracker can tell the two apart. Such a copy is
+left to the record CRC and the header's frame tag (risk R11 of the design
+review in ``doc/design_review.rst``).
+
+Both tasks prove that every beat or timeout event of the pool belongs to a
+read that was issued and has not yet ended, so no read ends twice and none
+ends without its AR, that the beat of every data event was sent for that
+event's read, and that an issued read has ended, expired or has its end
+waiting in the event register within the timeout plus two cycles. The end
+that follows an expiry waits only for the event register, which the ring and
+the fault queue can hold indefinitely, so that step is not bounded. The
+invariants of the harness tie each tracker, the port's read window and drop
+flags, both skid entries and the event register to the harness's reads and
+bursts. The one that needs timing covers a beat held in the skid behind a
+beat that waits for the event register. We show that the waiting beat's read
+times out before the held beat's tracker could issue the held beat's
+generation again, so the held beat leaves first. The cover task reaches an end
+by data, an end by timeout, the eighth timeout of a header row, a verify read,
+a counted stale response and a stale beat dropped with the ID of an open read.
+
+The fetch engine's bound checker holds the same properties at the full size
+in every run that includes the engine. It numbers each tracker's reads and
+shadows the response skid with the owner of each beat. A fired event must
+belong to the oldest read of its tracker that has not ended
+(``read_event_issued``), an event may only be loaded for an issued read
+(``read_load_issued``), a taken beat must be the tracker's current read's own
+(``read_take_owner``), and a running read must expire within its timeout
+(``read_expires``).

@@ -53,12 +53,11 @@ module bdn_fetch_check
     input logic [ TRACKERS-1:0] tracker_issued,
     input logic [ TRACKERS-1:0] tracker_expired,
     input logic                 tracker_event_load,
-    input logic [TRACKER_W-1:0] tracker_event_source,
+    input logic                 tracker_timeout_take,
     input logic                 tracker_event_fire,
     input logic                 tracker_event_last,
     input logic                 tracker_skid_pop,
     input logic                 tracker_take,
-    input logic [TRACKER_W-1:0] tracker_take_id,
 
     // Miss buffer internals
     input logic [             2:0]             miss_release_valid,
@@ -253,12 +252,16 @@ module bdn_fetch_check
   logic [TRACKERS-1:0][TIMEOUT_W-1:0] running_limit_q;
   logic response_fire;
   int response_owner;
+  logic event_load;
+  logic [TRACKER_W-1:0] event_source;
   logic [TRACKER_W-1:0] address_tracker;
 
   assign response_fire = m_axi_rvalid && m_axi_rready;
   assign response_owner = response_burst_q[m_axi_rid] ? burst_number_q[m_axi_rid]
       : latest_number_q[m_axi_rid];
   assign address_tracker = m_axi_arid[DRAM_ID_W-1:1];
+  assign event_load = tracker_event_load && (tracker_timeout_take || tracker_take);
+  assign event_source = tracker_timeout_take ? tracker_timeout_id : tracker_beat_id;
 
   // The skid shadow is a queue, so its head is registered once the cycle's
   // pop and push are done
@@ -289,9 +292,9 @@ module bdn_fetch_check
       if (tracker_event_fire && tracker_event_last) begin
         ended_number_q[event_tracker_q] <= event_number_q;
       end
-      if (tracker_event_load) begin
-        event_tracker_q <= tracker_event_source;
-        event_number_q  <= read_number_q[tracker_event_source];
+      if (event_load) begin
+        event_tracker_q <= event_source;
+        event_number_q  <= read_number_q[event_source];
       end
       if (response_fire) begin
         response_burst_q[m_axi_rid] <= !m_axi_rlast;
@@ -322,14 +325,13 @@ module bdn_fetch_check
   assert property (tracker_event_fire |-> event_number_q == ended_number_q[event_tracker_q] + 1
       && event_number_q <= issued_number_q[event_tracker_q]);
   read_load_issued :
-  assert property (tracker_event_load |->
-      issued_number_q[tracker_event_source] == read_number_q[tracker_event_source]
-      && ended_number_q[tracker_event_source] < read_number_q[tracker_event_source]);
+  assert property (event_load |-> issued_number_q[event_source] == read_number_q[event_source]
+      && ended_number_q[event_source] < read_number_q[event_source]);
 
   // Beats reach only the read whose response they are
   read_take_owner :
-  assert property (tracker_take |-> take_owner_q == read_number_q[tracker_take_id]
-      && issued_number_q[tracker_take_id] == read_number_q[tracker_take_id]);
+  assert property (tracker_take |-> take_owner_q == read_number_q[tracker_beat_id]
+      && issued_number_q[tracker_beat_id] == read_number_q[tracker_beat_id]);
 
   // An issued read expires within its timeout, unless it has ended
   for (genvar t = 0; t < TRACKERS; t++) begin : g_read_timeout
@@ -383,13 +385,12 @@ bind bdn_fetch bdn_fetch_check u_fetch_check (
     .read_timeout        (job_desc.read_timeout),
     .tracker_issued      (u_tracker.issued_q),
     .tracker_expired     (u_tracker.expired_q),
-    .tracker_event_load  (u_tracker.event_load && (u_tracker.timeout_take || u_tracker.r_take)),
-    .tracker_event_source(u_tracker.timeout_take ? u_tracker.timeout_tracker : u_tracker.r_tracker),
+    .tracker_event_load  (u_tracker.event_load),
+    .tracker_timeout_take(u_tracker.timeout_take),
     .tracker_event_fire  (u_tracker.tracker_event_fire),
     .tracker_event_last  (u_tracker.tracker_event.last),
     .tracker_skid_pop    (u_tracker.r_valid && u_tracker.r_ready),
     .tracker_take        (u_tracker.r_take),
-    .tracker_take_id     (u_tracker.r_tracker),
     .miss_release_valid  (u_miss.miss_release_valid),
     .miss_release_entry  (u_miss.miss_release_entry),
     .miss_refs           (u_miss.refs_q),

@@ -79,6 +79,9 @@ module bdn_fetch_tracker
   logic [TRACKER_COUNT-1:0] port_open_q;
   logic [TRACKER_COUNT-1:0] port_burst_q;
   logic [TRACKER_COUNT-1:0] expire;
+  logic [TRACKER_COUNT-1:0] port_here;
+  logic [TRACKER_COUNT-1:0] port_take;
+  logic [TRACKER_COUNT-1:0] burst_on;
   logic [TRACKER_COUNT-1:0][TIMEOUT_W-1:0] timer_q;
   logic [TRACKER_COUNT-1:0][WORD_INDEX_W-1:0] beat_q;
   read_request_t [TRACKER_COUNT-1:0] info_q;
@@ -250,6 +253,14 @@ module bdn_fetch_tracker
       || (generation_q[port_tracker] != port_generation)
       || drop_q[port_tracker][port_generation];
 
+  always_comb begin
+    for (int t = 0; t < TRACKER_COUNT; t++) begin
+      port_here[t] = port_fire && (port_tracker == TRACKER_W'(t));
+      port_take[t] = port_here[t] && !port_drop;
+      burst_on[t]  = port_take[t] ? !m_axi_rlast : port_burst_q[t];
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       port_open_q  <= '0;
@@ -257,26 +268,19 @@ module bdn_fetch_tracker
       drop_q       <= '0;
     end else begin
       for (int t = 0; t < TRACKER_COUNT; t++) begin
-        logic port_here;
-        logic take_here;
-        logic burst_on;
-        port_here = port_fire && (port_tracker == TRACKER_W'(t));
-        take_here = port_here && !port_drop;
-        burst_on  = take_here ? !m_axi_rlast : port_burst_q[t];
-
         if (ar_fire && (ar_tracker == TRACKER_W'(t))) begin
           port_open_q[t] <= 1'b1;
-        end else if (expire[t] || (take_here && m_axi_rlast)) begin
+        end else if (expire[t] || (port_take[t] && m_axi_rlast)) begin
           port_open_q[t] <= 1'b0;
         end
 
         if (expire[t]) port_burst_q[t] <= 1'b0;
-        else if (take_here) port_burst_q[t] <= !m_axi_rlast;
+        else if (port_take[t]) port_burst_q[t] <= !m_axi_rlast;
 
         for (int g = 0; g < 2; g++) begin
-          if (expire[t] && burst_on && (generation_q[t] == 1'(g))) begin
+          if (expire[t] && burst_on[t] && (generation_q[t] == 1'(g))) begin
             drop_q[t][g] <= 1'b1;
-          end else if (port_here && port_drop && (port_generation == 1'(g))) begin
+          end else if (port_here[t] && port_drop && (port_generation == 1'(g))) begin
             drop_q[t][g] <= !m_axi_rlast;
           end
         end

@@ -300,17 +300,19 @@ module bdn_fetch_tracker_formal
   endfunction
 
   function automatic logic entry_owned(input skid_entry_t entry);
-    entry_owned = entry.owner.valid
-        && (entry.owner.tag == u_dut.info_q[id_tracker(entry.id)].entry);
+    entry_owned = entry.owner.valid &&
+        (entry.owner.tag == u_dut.info_q[id_tracker(entry.id)].entry);
   endfunction
 
   logic [TRACKER_W-1:0] address_tracker;
+  logic [TRACKER_W-1:0] port_tracker;
   logic [TRACKER_W-1:0] main_tracker;
   logic [TRACKER_W-1:0] spare_tracker;
   logic main_valid;
   logic spare_valid;
 
   assign address_tracker = id_tracker(m_axi_arid);
+  assign port_tracker = id_tracker(m_axi_rid);
   assign main_tracker = id_tracker(skid_main.id);
   assign spare_tracker = id_tracker(skid_spare.id);
   assign main_valid = u_dut.u_r_skid.main_valid_q;
@@ -415,8 +417,7 @@ module bdn_fetch_tracker_formal
         if (entry_match(skid_spare) && skid_spare.last) begin
           assert (!u_dut.port_open_q[spare_tracker]);
         end
-        if (!skid_spare.dropped
-            && u_dut.generation_q[spare_tracker] == skid_spare.id[0]) begin
+        if (!skid_spare.dropped && u_dut.generation_q[spare_tracker] == skid_spare.id[0]) begin
           assert (entry_match(skid_spare));
         end
         if (entry_match(skid_main)) begin
@@ -441,8 +442,8 @@ module bdn_fetch_tracker_formal
       cover (fch_job_stale);
       cover (verify_fire);
       cover (end_fire && !tracker_event.has_data && tracker_event.kind == READ_HEADER_ROW);
-      cover (port_fire && u_dut.port_drop && u_dut.port_open_q[id_tracker(m_axi_rid)]
-          && u_dut.generation_q[id_tracker(m_axi_rid)] == m_axi_rid[0]);
+      cover (port_fire && u_dut.port_drop && u_dut.port_open_q[port_tracker]
+          && u_dut.generation_q[port_tracker] == m_axi_rid[0]);
     end
   end
 

@@ -928,13 +928,16 @@ module bdn_fetch_tb;
   bit replay_started = 1'b0;
   response_t finished[int];
 
-  // With +echo=N the model sends N more duplicates, each as soon as the
-  // last beat of the response it copies has gone out, and holds the duplicate's later
-  // beats for 10 to 30 cycles. The tracker is often given a new read of the
-  // same ID and generation in that gap, which must not take them.
+  // With +echo=N the model sends N more duplicates, each in the cycle after
+  // the last beat of the response it copies, and holds the duplicate's later
+  // beats for 10 to 30 cycles. No AR is accepted before the duplicate's first
+  // beat, which leaves it a copy of the old read. The tracker is often given
+  // a new read of the same ID and generation in the gap, which must not take
+  // the later beats.
   int echo_budget;
   int echoes_sent = 0;
   int echoes_across = 0;
+  bit echo_waiting = 1'b0;
 
   initial begin
     if (!$value$plusargs("echo=%d", echo_budget)) echo_budget = 0;
@@ -1068,7 +1071,8 @@ module bdn_fetch_tb;
               "%0d replay id %h addr %h len %0d", cycle, response.id, response.addr, response.len
           );
       end
-      m_axi_arready <= chance(80) && (!replay_active || (replay_open && replay_started));
+      if (echo_waiting) m_axi_arready <= 1'b0;
+      else m_axi_arready <= chance(80) && (!replay_active || (replay_open && replay_started));
 
       if (m_axi_rvalid && m_axi_rready) begin
         presenting = 1'b0;
@@ -1077,6 +1081,7 @@ module bdn_fetch_tb;
           if (responses[present_index].replay) replay_started = 1'b1;
         end else if (responses[present_index].sent == 1) begin
           responses[present_index].due = cycle + 10 + ($urandom % 21);
+          echo_waiting = 1'b0;
         end
         if (responses[present_index].sent == responses[present_index].len) begin
           response_t copy;
@@ -1094,6 +1099,7 @@ module bdn_fetch_tb;
             copy.echo = 1'b1;
             responses.push_front(copy);
             echoes_sent++;
+            echo_waiting = 1'b1;
           end
         end
       end
@@ -1110,10 +1116,10 @@ module bdn_fetch_tb;
           if (responses[i].due <= cycle && !older_same_id) eligible.push_back(i);
         end
         m_axi_rvalid <= 1'b0;
-        if (eligible.size() != 0 && chance(85)) begin
+        if (eligible.size() != 0 && (echo_waiting || chance(85))) begin
           bit error;
           bit drop;
-          present_index = eligible[$urandom%eligible.size()];
+          present_index = echo_waiting ? 0 : eligible[$urandom%eligible.size()];
           if ($test$plusargs("trace"))
             $display(
                 "%0d R pick %0d of %0d id %h addr %h sent %0d",
