@@ -221,11 +221,13 @@ smaller with a short read timeout:
 =========  ========  ============  ====================
 Task       Trackers  Read timeout  Engine
 =========  ========  ============  ====================
-``prove``  3         3 cycles      k-induction, depth 4
+``prove``  4         4 cycles      k-induction, depth 4
 ``short``  2         1 cycle       k-induction, depth 4
 =========  ========  ============  ====================
 
-Each request carries a tag of the harness in its miss entry field, and each
+Requests are free in every field but their tag, so any port may ask for any
+kind of read. Each request carries a tag of the harness in its miss entry
+field, and each
 response beat carries, in its low data bits, the tag of the read it belongs
 to. A burst belongs to the latest read whose AR was accepted with the burst's
 ID before its first beat, and bursts of one ID do not interleave. Nothing else
@@ -247,10 +249,10 @@ that follows an expiry waits only for the event register, which the ring and
 the fault queue can hold indefinitely, so that step is not bounded. The
 invariants of the harness tie each tracker, the port's read window and drop
 flags, both skid entries and the event register to the harness's reads and
-bursts. The one that needs timing covers a beat held in the skid behind a
-beat that waits for the event register. We show that the waiting beat's read
-times out before the held beat's tracker could issue the held beat's
-generation again, so the held beat leaves first. The cover task reaches an end
+bursts. One of them needs timing. A stale beat can sit in the skid's spare
+entry behind a beat that waits for the event register, and we show that the
+waiting beat's read times out, which frees the skid, before the stale beat's
+tracker could issue that beat's generation again. The cover task reaches an end
 by data, an end by timeout, the eighth timeout of a header row, a verify read,
 a counted stale response and a stale beat dropped with the ID of an open read.
 
