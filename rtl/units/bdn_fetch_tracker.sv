@@ -78,10 +78,6 @@ module bdn_fetch_tracker
   logic [TRACKER_COUNT-1:0][1:0] drop_q;
   logic [TRACKER_COUNT-1:0] port_open_q;
   logic [TRACKER_COUNT-1:0] port_burst_q;
-  logic [TRACKER_COUNT-1:0] expire;
-  logic [TRACKER_COUNT-1:0] port_here;
-  logic [TRACKER_COUNT-1:0] port_take;
-  logic [TRACKER_COUNT-1:0] burst_on;
   logic [TRACKER_COUNT-1:0][TIMEOUT_W-1:0] timer_q;
   logic [TRACKER_COUNT-1:0][WORD_INDEX_W-1:0] beat_q;
   read_request_t [TRACKER_COUNT-1:0] info_q;
@@ -107,6 +103,9 @@ module bdn_fetch_tracker
   logic [TRACKER_W-1:0] port_tracker;
   logic port_generation;
   logic port_drop;
+  logic [TRACKER_COUNT-1:0] port_here;
+  logic [TRACKER_COUNT-1:0] port_take;
+  logic [TRACKER_COUNT-1:0] burst_on;
   logic r_room;
   logic r_valid;
   logic [R_W-1:0] r_data;
@@ -129,6 +128,7 @@ module bdn_fetch_tracker
   logic timeout_found;
   logic timeout_take;
   logic timeout_end;
+  logic [TRACKER_COUNT-1:0] expire;
 
   logic event_valid_q;
   read_event_t event_q;
@@ -325,6 +325,8 @@ module bdn_fetch_tracker
   assign r_pop = r_take || (r_valid && !r_match);
   assign r_ready = r_pop;
   assign r_stale_end = r_valid && !r_match && r_last;
+
+  // Expiry, shared by the timers and the port
   always_comb begin
     for (int t = 0; t < TRACKER_COUNT; t++) begin
       expire[t] = busy_q[t] && issued_q[t] && !expired_q[t] && (timer_q[t] == '0)
