@@ -220,7 +220,11 @@ module bdn_fetch_tracker_formal
   assign skid_main  = u_dut.u_r_skid.main_data_q;
   assign skid_spare = u_dut.u_r_skid.spare_data_q;
 
-  // Environment
+  // Environment. A new read's tag differs from every tag that a beat with
+  // the new read's ID may still carry and from every tag that a tracker or
+  // the event register still holds, so a beat handed to the wrong read always
+  // shows. Sixteen tags leave at least seven free at four trackers. The data
+  // bits above the owner are zero, since the tracker never looks at them.
   function automatic logic tag_taken(input logic [TAG_W-1:0] tag);
     tag_taken = open_q[tag] || (latest_q[new_id].valid && latest_q[new_id].tag == tag)
         || (burst_q[new_id] && burst_owner_q[new_id].valid && burst_owner_q[new_id].tag == tag)
