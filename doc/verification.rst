@@ -221,7 +221,7 @@ smaller with a short read timeout:
 =========  ========  ============  ====================
 Task       Trackers  Read timeout  Engine
 =========  ========  ============  ====================
-``prove``  4         4 cycles      k-induction, depth 4
+``prove``  8         8 cycles      k-induction, depth 4
 ``short``  2         1 cycle       k-induction, depth 4
 =========  ========  ============  ====================
 

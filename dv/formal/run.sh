@@ -19,7 +19,7 @@ proofs=(
   "ring_alloc luma full 1800"
   "ring_alloc chroma full 1500"
   "ring_alloc cover cover"
-  "fetch_tracker prove full 900"
+  "fetch_tracker prove full 1500"
   "fetch_tracker short full 600"
   "fetch_tracker cover cover"
   "header_mgr prove full"

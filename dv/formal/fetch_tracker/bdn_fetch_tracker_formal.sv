@@ -223,7 +223,7 @@ module bdn_fetch_tracker_formal
   // Environment. A new read's tag differs from every tag that a beat with
   // the new read's ID may still carry and from every tag that a tracker or
   // the event register still holds, so a beat handed to the wrong read always
-  // shows. Sixteen tags leave at least seven free at four trackers. The data
+  // shows. Sixteen tags leave at least three free at eight trackers. The data
   // bits above the owner are zero, since the tracker never looks at them.
   function automatic logic tag_taken(input logic [TAG_W-1:0] tag);
     tag_taken = open_q[tag] || (latest_q[new_id].valid && latest_q[new_id].tag == tag)

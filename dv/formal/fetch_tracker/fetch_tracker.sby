@@ -17,7 +17,7 @@ short: smtbmc yices
 cover: smtbmc yices
 
 [script]
-prove: read_slang --top bdn_fetch_tracker_formal -G TRACKER_COUNT=4 -G TIMEOUT=4 -G INVARIANTS=1 bdn_pkg.sv bdn_fetch_pkg.sv bdn_skid.sv bdn_fifo.sv bdn_fetch_tracker.sv bdn_fetch_tracker_formal.sv
+prove: read_slang --top bdn_fetch_tracker_formal -G TRACKER_COUNT=8 -G TIMEOUT=8 -G INVARIANTS=1 bdn_pkg.sv bdn_fetch_pkg.sv bdn_skid.sv bdn_fifo.sv bdn_fetch_tracker.sv bdn_fetch_tracker_formal.sv
 short: read_slang --top bdn_fetch_tracker_formal -G TRACKER_COUNT=2 -G TIMEOUT=1 -G INVARIANTS=1 bdn_pkg.sv bdn_fetch_pkg.sv bdn_skid.sv bdn_fifo.sv bdn_fetch_tracker.sv bdn_fetch_tracker_formal.sv
 cover: read_slang --top bdn_fetch_tracker_formal -G TRACKER_COUNT=2 -G TIMEOUT=1 bdn_pkg.sv bdn_fetch_pkg.sv bdn_skid.sv bdn_fifo.sv bdn_fetch_tracker.sv bdn_fetch_tracker_formal.sv
 prep -top bdn_fetch_tracker_formal
