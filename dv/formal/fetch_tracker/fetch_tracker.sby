@@ -1,19 +1,25 @@
 [tasks]
-bmc
+prove
+short
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 10
+prove: mode prove
+prove: depth 4
+short: mode prove
+short: depth 4
 cover: mode cover
-cover: depth 16
+cover: depth 20
 
 [engines]
-bmc: abc bmc3
+prove: smtbmc yices
+short: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang --top bdn_fetch_tracker_formal bdn_pkg.sv bdn_fetch_pkg.sv bdn_skid.sv bdn_fifo.sv bdn_fetch_tracker.sv bdn_fetch_tracker_formal.sv
+prove: read_slang --top bdn_fetch_tracker_formal -G TRACKER_COUNT=8 -G TIMEOUT=8 -G INVARIANTS=1 bdn_pkg.sv bdn_fetch_pkg.sv bdn_skid.sv bdn_fifo.sv bdn_fetch_tracker.sv bdn_fetch_tracker_formal.sv
+short: read_slang --top bdn_fetch_tracker_formal -G TRACKER_COUNT=2 -G TIMEOUT=1 -G INVARIANTS=1 bdn_pkg.sv bdn_fetch_pkg.sv bdn_skid.sv bdn_fifo.sv bdn_fetch_tracker.sv bdn_fetch_tracker_formal.sv
+cover: read_slang --top bdn_fetch_tracker_formal -G TRACKER_COUNT=2 -G TIMEOUT=1 bdn_pkg.sv bdn_fetch_pkg.sv bdn_skid.sv bdn_fifo.sv bdn_fetch_tracker.sv bdn_fetch_tracker_formal.sv
 prep -top bdn_fetch_tracker_formal
 
 [files]

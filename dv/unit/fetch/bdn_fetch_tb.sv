@@ -24,6 +24,7 @@ module bdn_fetch_tb;
     bit late;
     bit near_timeout;
     bit replay;
+    bit echo;
   } response_t;
 
   typedef struct {
@@ -934,6 +935,21 @@ module bdn_fetch_tb;
   bit replay_started = 1'b0;
   response_t finished[int];
 
+  // With +echo=N the model sends N more duplicates, each in the cycle after
+  // the last beat of the response it copies, and holds the duplicate's later
+  // beats for 10 to 30 cycles. No AR is accepted before the duplicate's first
+  // beat, which leaves it a copy of the old read. The tracker is often given
+  // a new read of the same ID and generation in the gap, which must not take
+  // the later beats.
+  int echo_budget;
+  int echoes_sent = 0;
+  int echoes_across = 0;
+  bit echo_waiting = 1'b0;
+
+  initial begin
+    if (!$value$plusargs("echo=%d", echo_budget)) echo_budget = 0;
+  end
+
   initial begin
     if (!$value$plusargs("replay=%d", replay_budget)) replay_budget = 0;
     if (!$value$plusargs("replay_id=%h", replay_id)) replay_id = -1;
@@ -1018,9 +1034,14 @@ module bdn_fetch_tb;
             error: error,
             late: drop,
             near_timeout: 1'b0,
-            replay: 1'b0
+            replay: 1'b0,
+            echo: 1'b0
         };
         ar_count++;
+        foreach (responses[i]) begin
+          if (responses[i].echo && responses[i].id == m_axi_arid && responses[i].sent != 0)
+            echoes_across++;
+        end
         if (drop) begin
           response.due = cycle + TIMEOUT + 40 + ($urandom % 40);
           late_count++;
@@ -1057,16 +1078,36 @@ module bdn_fetch_tb;
               "%0d replay id %h addr %h len %0d", cycle, response.id, response.addr, response.len
           );
       end
-      m_axi_arready <= chance(80) && (!replay_active || (replay_open && replay_started));
+      if (echo_waiting) m_axi_arready <= 1'b0;
+      else m_axi_arready <= chance(80) && (!replay_active || (replay_open && replay_started));
 
       if (m_axi_rvalid && m_axi_rready) begin
         presenting = 1'b0;
         responses[present_index].sent++;
-        if (responses[present_index].replay) replay_started = 1'b1;
+        if (!responses[present_index].echo) begin
+          if (responses[present_index].replay) replay_started = 1'b1;
+        end else if (responses[present_index].sent == 1) begin
+          responses[present_index].due = cycle + 10 + ($urandom % 21);
+          echo_waiting = 1'b0;
+        end
         if (responses[present_index].sent == responses[present_index].len) begin
-          if (responses[present_index].replay) replay_active = 1'b0;
-          else finished[int'(responses[present_index].id)] = responses[present_index];
+          response_t copy;
+          copy = responses[present_index];
+          if (!copy.replay) finished[int'(copy.id)] = copy;
+          else if (!copy.echo) replay_active = 1'b0;
           responses.delete(present_index);
+
+          // Duplicate just behind the last beat
+          if (!copy.replay && echoes_sent < echo_budget && copy.len > 1) begin
+            copy.sent = 0;
+            copy.due = cycle;
+            copy.error = 1'b0;
+            copy.replay = 1'b1;
+            copy.echo = 1'b1;
+            responses.push_front(copy);
+            echoes_sent++;
+            echo_waiting = 1'b1;
+          end
         end
       end
       if (!presenting) begin
@@ -1077,16 +1118,15 @@ module bdn_fetch_tb;
           older_same_id = 1'b0;
 
           // Beats of one ID stay in order once a duplicate can share it
-          if (replay_open)
-            for (int j = 0; j < i; j++)
-            if (responses[j].id == responses[i].id) older_same_id = 1'b1;
+          if (replay_open || echo_budget > 0)
+            for (int j = 0; j < i; j++) if (responses[j].id == responses[i].id) older_same_id = 1'b1;
           if (responses[i].due <= cycle && !older_same_id) eligible.push_back(i);
         end
         m_axi_rvalid <= 1'b0;
-        if (eligible.size() != 0 && chance(85)) begin
+        if (eligible.size() != 0 && (echo_waiting || chance(85))) begin
           bit error;
           bit drop;
-          present_index = eligible[$urandom%eligible.size()];
+          present_index = echo_waiting ? 0 : eligible[$urandom%eligible.size()];
           if ($test$plusargs("trace"))
             $display(
                 "%0d R pick %0d of %0d id %h addr %h sent %0d",
@@ -1688,6 +1728,13 @@ module bdn_fetch_tb;
       if (replay_open && stale_count != replays_sent + late_count)
         fail($sformatf("%0d stale responses, %0d expected", stale_count, replays_sent + late_count
              ));
+    end
+    if (echo_budget > 0) begin
+      $display("echo: %0d duplicates sent, %0d across a new AR of their ID, %0d stale responses",
+               echoes_sent, echoes_across, stale_count);
+      if (echoes_across == 0) fail("no duplicate went on across a new AR of its ID");
+      if (stale_count != echoes_sent + late_count)
+        fail($sformatf("%0d stale responses, %0d expected", stale_count, echoes_sent + late_count));
     end
     if (real_ring) $display("ring: %0d cycles checked against the model", ring_checks);
     $display(
