@@ -234,7 +234,6 @@ times one tile at a time from the take of its row 0, or from the last cycle in
 which a record load or the output held the unit, to the last pair of its last
 row, and fails past 40 cycles.
 
-<<<<<<< ours
 The tile time harness in ``dv/formal/decompressor_bound`` builds the lane
 parsers, the residual queues and the reconstruction lanes of the RTL, and
 steers them with its own copy of the tile issue and wavefront control of
@@ -316,7 +315,7 @@ Task       Trackers  Read timeout  Engine
 =========  ========  ============  ====================
 ``prove``  8         8 cycles      k-induction, depth 4
 ``short``  2         1 cycle       k-induction, depth 4
-=========  ========  ============  ====================
+=========  ========  ============  =============
 
 Requests are free in every field but their tag, so any port may ask for any
 kind of read. Each request carries a tag of the harness in its miss entry
@@ -357,4 +356,3 @@ belong to the oldest read of its tracker that has not ended
 (``read_load_issued``), a taken beat must be the tracker's current read's own
 (``read_take_owner``), and a running read must expire within its timeout
 (``read_expires``).
->>>>>>> theirs
