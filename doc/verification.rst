@@ -302,7 +302,7 @@ Without holds the harness never runs a record load, while the decompressor
 loads every tile's record before it parses it, and that load holds the unit.
 The checker therefore has one limit, from the take or the last hold, which is
 the 32x4 bound with holds. Its value of 40 cycles is above the proved 28.
-=======
+
 The read-end harness in ``dv/formal/fetch_tracker`` drives the tracker pool
 (``bdn_fetch_tracker``) through its prefetch, miss and verify request ports
 and a DRAM read channel whose inputs are free in every cycle. The ring fill
@@ -315,7 +315,7 @@ Task       Trackers  Read timeout  Engine
 =========  ========  ============  ====================
 ``prove``  8         8 cycles      k-induction, depth 4
 ``short``  2         1 cycle       k-induction, depth 4
-=========  ========  ============  =============
+=========  ========  ============  ====================
 
 Requests are free in every field but their tag, so any port may ask for any
 kind of read. Each request carries a tag of the harness in its miss entry
