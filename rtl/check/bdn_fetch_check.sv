@@ -8,6 +8,7 @@ module bdn_fetch_check
 ) (
     input logic clk,
     input logic rst_n,
+    input logic job_abort,
 
     input logic                   m_axi_arvalid,
     input logic                   m_axi_arready,
@@ -173,6 +174,10 @@ module bdn_fetch_check
   tracker_open_busy :
   assert property (open_q == tracker_busy);
 
+  // No read is taken from any source during an abort
+  no_read_in_abort :
+  assert property (tracker_request_fire |-> !job_abort);
+
   // Miss entries are never released more often than they were shared
   for (genvar e = 0; e < MISS_ENTRIES; e++) begin : g_miss
     logic [1:0] releases;
@@ -237,6 +242,7 @@ endmodule
 bind bdn_fetch bdn_fetch_check u_fetch_check (
     .clk                 (clk),
     .rst_n               (rst_n),
+    .job_abort           (job_abort),
     .m_axi_arvalid       (m_axi_arvalid),
     .m_axi_arready       (m_axi_arready),
     .m_axi_arid          (m_axi_arid),

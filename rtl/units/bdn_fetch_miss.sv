@@ -197,7 +197,7 @@ module bdn_fetch_miss
     lookup_found = 1'b0;
     lookup_entry = '0;
     for (int e = MISS_ENTRIES - 1; e >= 0; e--) begin
-      if (state_q[e] == MISS_LOOKUP && !pending_q[e]) begin
+      if (state_q[e] == MISS_LOOKUP && !pending_q[e] && !job_abort) begin
         lookup_found = 1'b1;
         lookup_entry = MISS_W'(e);
       end
@@ -229,7 +229,7 @@ module bdn_fetch_miss
     end
   end
 
-  assign miss_tracker_valid = read_found;
+  assign miss_tracker_valid = read_found && !job_abort;
   assign miss_tracker_request = '{
           kind: (state_q[read_entry] == MISS_HEADER_READ) ? READ_MISS_HEADER : READ_MISS_DATA,
           pos: pos_q[read_entry],
@@ -316,6 +316,14 @@ module bdn_fetch_miss
         if (data_event && tracker_event.last && tracker_event.entry == MISS_W'(e)) begin
           state_q[e] <= tracker_event.failed ? MISS_FAILED : MISS_READY;
           cause_q[e] <= tracker_event.cause;
+        end
+
+        // An abort fails every entry that still needs a read or a lookup. Its
+        // requests are concealed with SLVERR by the dispatch queue, and reads
+        // already issued are left to end.
+        if (job_abort && ((state_q[e] == MISS_LOOKUP && !pending_q[e])
+            || state_q[e] == MISS_HEADER_READ || state_q[e] == MISS_DATA_READ)) begin
+          state_q[e] <= MISS_FAILED;
         end
       end
     end

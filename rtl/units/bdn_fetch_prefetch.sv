@@ -434,8 +434,10 @@ module bdn_fetch_prefetch
     if (write_leave && write_stage_q.read) read_stage_q <= write_stage_q;
   end
 
-  assign prefetch_tracker_valid = header_request || read_valid_q;
-  assign read_leave = read_valid_q && !header_request && tracker_prefetch_ready;
+  // An abort drops the fill still waiting for a tracker. Its ring entry stays
+  // in flight, and every request that waits on it is concealed by the abort.
+  assign prefetch_tracker_valid = header_request || (read_valid_q && !job_abort);
+  assign read_leave = read_valid_q && (job_abort || (!header_request && tracker_prefetch_ready));
 
   always_comb begin
     prefetch_tracker_request = '{

@@ -920,6 +920,12 @@ module bdn_fetch_tb;
 
   initial edge_mode = $test$plusargs("edge");
 
+  // With +latency=N every normal response comes N cycles later, so that all
+  // trackers are busy and misses and fills queue up for one
+  int extra_latency;
+
+  initial if (!$value$plusargs("latency=%d", extra_latency)) extra_latency = 0;
+
   // With +replay=N the model sends N duplicates of finished responses. Each
   // goes to a tracker that has been given a new read of the same ID and
   // generation and is still waiting for its AR handshake, which is held off
@@ -1014,7 +1020,7 @@ module bdn_fetch_tb;
             addr: m_axi_araddr,
             len: int'(m_axi_arlen) + 1,
             sent: 0,
-            due: cycle + 20 + ($urandom % 60),
+            due: cycle + 20 + extra_latency + ($urandom % 60),
             error: error,
             late: drop,
             near_timeout: 1'b0,
@@ -1107,6 +1113,25 @@ module bdn_fetch_tb;
           m_axi_rlast <= responses[present_index].sent == responses[present_index].len - 1;
         end
       end
+    end
+  end
+
+  // No read may be presented after the abort, except one whose request was
+  // taken on the abort's own edge
+  longint abort_cycle = -1;
+  bit ar_waiting = 1'b0;
+  int late_ars = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ar_waiting <= 1'b0;
+    end else begin
+      if (m_axi_arvalid && !ar_waiting && abort_cycle >= 0 && cycle > abort_cycle + 2) begin
+        late_ars++;
+        fail($sformatf(
+             "AR %h presented %0d cycles after the abort", m_axi_araddr, cycle - abort_cycle));
+      end
+      ar_waiting <= m_axi_arvalid && !m_axi_arready;
     end
   end
 
@@ -1578,16 +1603,28 @@ module bdn_fetch_tb;
     end
   end
 
-  // Abort, with the reads then outstanding counted by kind
-  int abort_reads[4];
+  // Abort, with the reads then outstanding counted by kind, and the requests
+  // still waiting for a tracker
+  int abort_reads[5];
+  int abort_busy;
+  int abort_waiting;
 
   initial begin
     wait (rst_n);
     if (abort_at > 0) begin
       while (cycle < abort_at) @(posedge clk);
       job_abort <= 1'b1;
+      abort_cycle = cycle;
+      abort_busy  = 0;
       for (int t = 0; t < TRACKERS; t++) begin
-        if (u_dut.u_tracker.busy_q[t]) abort_reads[int'(u_dut.u_tracker.info_q[t].kind)]++;
+        if (u_dut.u_tracker.busy_q[t]) begin
+          abort_reads[int'(u_dut.u_tracker.info_q[t].kind)]++;
+          abort_busy++;
+        end
+      end
+      abort_waiting = int'(u_dut.u_prefetch.read_valid_q);
+      for (int e = 0; e < MISS_ENTRIES; e++) begin
+        if (u_dut.u_miss.state_q[e] inside {3'd1, 3'd2, 3'd4}) abort_waiting++;
       end
     end
   end
@@ -1723,6 +1760,10 @@ module bdn_fetch_tb;
       $display("abort: outstanding fills %0d, misses %0d, header rows %0d, miss headers %0d",
                abort_reads[READ_FILL], abort_reads[READ_MISS_DATA], abort_reads[READ_HEADER_ROW],
                abort_reads[READ_MISS_HEADER]);
+      $display("abort: %0d trackers busy, %0d requests waiting for a read, %0d ARs after it",
+               abort_busy, abort_waiting, late_ars);
+      if ($test$plusargs("expect_waiting") && (abort_busy != TRACKERS || abort_waiting == 0))
+        fail("the abort did not find every tracker busy and a request waiting for one");
     end else if (marked == 0 && $test$plusargs("expect_mark")) begin
       fail("marked tile never concealed");
     end

@@ -74,6 +74,9 @@ run ring_skip_s12 +seed=12 +rate=20 +skip +real_ring
 run ring_skip_s13 +seed=13 +rate=5 +luma_sectors=1024 +skip +real_ring
 run ring_jobs_s14 +seed=14 +rate=20 +jobs=2 +skip +real_ring
 run ring_abort_s15 +seed=15 +rate=30 +abort_at=1500 +real_ring
+# Abort with every tracker busy and misses and fills waiting for one
+run abort_full_s26 +seed=26 +rate=60 +abort_at=1500 +latency=400 +expect_waiting
+run ring_abort_full_s27 +seed=27 +rate=60 +abort_at=1500 +latency=400 +expect_waiting +real_ring
 run ring_lost_s16 +seed=16 +rate=20 +lost +real_ring
 # Duplicated responses of the current generation to reused trackers that
 # have not issued their read yet
