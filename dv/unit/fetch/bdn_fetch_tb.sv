@@ -1129,7 +1129,11 @@ module bdn_fetch_tb;
       if (m_axi_arvalid && !ar_waiting && abort_cycle >= 0 && cycle > abort_cycle + 2) begin
         late_ars++;
         fail($sformatf(
-             "AR %h presented %0d cycles after the abort", m_axi_araddr, cycle - abort_cycle));
+             "AR %h (%s) presented %0d cycles after the abort",
+             m_axi_araddr,
+             u_dut.u_tracker.ar_kind_q.name(),
+             cycle - abort_cycle
+             ));
       end
       ar_waiting <= m_axi_arvalid && !m_axi_arready;
     end
