@@ -233,6 +233,11 @@ row. The fetch engine is not idle while a verify request or read is pending,
 so a job does not complete and an abort does not end before every verify
 record is out.
 
+During an abort, a fill or miss read that has not yet reached a tracker is
+dropped, a miss entry that still needs a read or a lookup fails, and the
+requests waiting on either are concealed with SLVERR. The drain therefore
+waits only for reads already issued.
+
 Trackers and generations
 ------------------------
 
