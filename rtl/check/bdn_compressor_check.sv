@@ -259,11 +259,56 @@ module bdn_compressor_check
     return 1'b1;
   endfunction
 
+  // The checks a decompressor makes on a record, written from the format
+  // rules: prefix against header, CRC over the implied sectors with the CRC
+  // field read as zero, and zeros from the record end to the sector end
+  function automatic logic record_passes_checks(
+      input logic [RECORD_BITS-1:0] bits, input tile_mode_e mode,
+      input logic [SECTORS_W-1:0] header_sectors, input tile_pos_t pos, input logic [TAG_W-1:0] tag,
+      input logic depth10);
+    int unsigned depth;
+    int unsigned size;
+    int unsigned length;
+    int unsigned sectors;
+    logic [15:0] crc;
+    logic feedback;
+
+    depth = depth10 ? 10 : 8;
+    size  = PREFIX_W;
+    for (int unsigned r = 0; r < TILE_ROWS; r++) begin
+      length = record_field(bits, r * LENGTH_W, LENGTH_W);
+      unique case (mode)
+        MODE_CONSTANT: if (length != 0) return 1'b0;
+        MODE_RAW: if (length != TILE_COLS * depth) return 1'b0;
+        MODE_COMPRESSED:
+        if (length < TILE_COLS || length > TILE_COLS * (UNARY_MAX + depth)) return 1'b0;
+        default: return 1'b0;
+      endcase
+      size = size + length;
+    end
+    if (mode == MODE_CONSTANT) size = PREFIX_W + 2 * depth;
+    if (mode == MODE_COMPRESSED && size >= PREFIX_W + TILE_SAMPLES * depth) return 1'b0;
+    sectors = (size + SECTOR_BITS - 1) / SECTOR_BITS;
+    if (sectors != 32'(header_sectors)) return 1'b0;
+
+    for (int unsigned b = size; b < sectors * SECTOR_BITS; b++) begin
+      if (bits[b]) return 1'b0;
+    end
+
+    crc = 16'hffff ^ {pos.plane, pos.row, pos.col} ^ {tag, 8'h00};
+    for (int unsigned b = 0; b < sectors * SECTOR_BITS; b++) begin
+      feedback = crc[15] ^ (bits[b] && (b < 48 || b > 63));
+      crc = {crc[14:0], 1'b0} ^ (feedback ? 16'h1021 : 16'h0000);
+    end
+    return crc == 16'(record_field(bits, 48, 16));
+  endfunction
+
   tile_capture_t capture_q;
   tile_capture_t tiles_q[$];
   logic [MAX_WORDS-1:0][WORD_W-1:0] record_q;
   logic roundtrip_check_q;
   logic roundtrip_ok_q;
+  logic record_checks_ok_q;
 
   always @(posedge clk) begin
     tile_capture_t captured;
@@ -272,6 +317,7 @@ module bdn_compressor_check
     if (!rst_n) begin
       tiles_q.delete();
       roundtrip_ok_q <= 1'b0;
+      record_checks_ok_q <= 1'b0;
     end else begin
       if (apt_cmp_valid && cmp_apt_ready) begin
         captured = capture_q;
@@ -291,6 +337,14 @@ module bdn_compressor_check
         record_q <= record;
         if (cmp_wre_word.last) begin
           roundtrip_check_q <= 1'b1;
+          record_checks_ok_q <= cmp_wre_word.header.mode == MODE_INVALID || record_passes_checks(
+              record,
+              cmp_wre_word.header.mode,
+              cmp_wre_word.header.sectors,
+              cmp_wre_word.pos,
+              job_desc.target_tag,
+              job_desc.depth10
+          );
           if (tiles_q.size() == 0) begin
             roundtrip_ok_q <= 1'b0;
           end else begin
@@ -304,6 +358,11 @@ module bdn_compressor_check
 
   assert_round_trip :
   assert property (@(posedge clk) disable iff (!rst_n) roundtrip_check_q |-> roundtrip_ok_q);
+
+  // Every record passes the decompressor's checks, so an intact record
+  // raises no fault
+  assert_record_checks :
+  assert property (@(posedge clk) disable iff (!rst_n) roundtrip_check_q |-> record_checks_ok_q);
 
 endmodule
 

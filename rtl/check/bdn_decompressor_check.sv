@@ -7,36 +7,36 @@
 module bdn_decompressor_check
   import bdn_pkg::*;
 (
-    input logic                                                   clk,
-    input logic                                                   rst_n,
-    input job_desc_t                                              job_desc,
-    input logic                                                   fch_dcp_valid,
-    input dispatch_t                                              fch_dcp_dispatch,
-    input logic                                                   dcp_fch_ready,
-    input logic                                                   rng_dcp_word_valid,
-    input load_word_t                                             rng_dcp_word,
-    input logic                                                   fch_dcp_word_valid,
-    input load_word_t                                             fch_dcp_word,
-    input logic                                                   dcp_fch_load_done,
-    input logic                                                   dcp_fch_mark_valid,
-    input logic                                                   dcp_fch_verify_valid,
-    input verify_request_t                                        dcp_fch_verify,
-    input logic                                                   fch_dcp_verify_ready,
-    input logic                                                   dcp_job_fault_valid,
-    input fault_record_t                                          dcp_job_fault,
-    input logic                                                   job_dcp_fault_ready,
-    input logic                                                   dcp_apt_valid,
-    input read_beat_t                                             dcp_apt_beat,
-    input logic                                                   apt_dcp_ready,
-    input logic                                                   dcp_job_idle,
+    input logic                                                     clk,
+    input logic                                                     rst_n,
+    input job_desc_t                                                job_desc,
+    input logic                                                     fch_dcp_valid,
+    input dispatch_t                                                fch_dcp_dispatch,
+    input logic                                                     dcp_fch_ready,
+    input logic                                                     rng_dcp_word_valid,
+    input load_word_t                                               rng_dcp_word,
+    input logic                                                     fch_dcp_word_valid,
+    input load_word_t                                               fch_dcp_word,
+    input logic                                                     dcp_fch_load_done,
+    input logic                                                     dcp_fch_mark_valid,
+    input logic                                                     dcp_fch_verify_valid,
+    input verify_request_t                                          dcp_fch_verify,
+    input logic                                                     fch_dcp_verify_ready,
+    input logic                                                     dcp_job_fault_valid,
+    input fault_record_t                                            dcp_job_fault,
+    input logic                                                     job_dcp_fault_ready,
+    input logic                                                     dcp_apt_valid,
+    input read_beat_t                                               dcp_apt_beat,
+    input logic                                                     apt_dcp_ready,
+    input logic                                                     dcp_job_idle,
     // Parsers, residual queues and wavefront
-    input logic                                                   load_active_q,
-    input logic          [TILE_ROWS-1:0]                          tile_take,
-    input logic          [TILE_ROWS-1:0]                          residual_valid,
-    input logic          [TILE_ROWS-1:0]                          residual_pop,
-    input logic          [TILE_ROWS-1:0][$clog2(TILE_COLS/2)-1:0] lane_pair_index,
-    input logic          [TILE_ROWS-1:0]                          recon_slot_q,
-    input logic          [          1:0][                    2:0] slot_old_users_q
+    input logic                                                     load_active_q,
+    input logic            [TILE_ROWS-1:0]                          tile_take,
+    input logic            [TILE_ROWS-1:0]                          residual_valid,
+    input logic            [TILE_ROWS-1:0]                          residual_pop,
+    input logic            [TILE_ROWS-1:0][$clog2(TILE_COLS/2)-1:0] lane_pair_index,
+    input logic            [TILE_ROWS-1:0]                          recon_slot_q,
+    input logic            [          1:0][                    2:0] slot_old_users_q
 );
 
   // A reset that is already low at time zero gives the simulator no edge to
@@ -188,6 +188,129 @@ module bdn_decompressor_check
     $error(
         "tile not reconstructed within %0d cycles of its take or the last hold", TILE_CYCLES_MAX
     );
+
+  // Record checks redone here from the format rules, on the record as the
+  // load delivered it. A CRC fault or a verify request is only raised for a
+  // record that fails them, so an intact record raises none of the two.
+  localparam int unsigned RECORD_BITS = MAX_WORDS * WORD_W;
+
+  function automatic int unsigned record_field(input logic [RECORD_BITS-1:0] bits,
+                                               input int unsigned start, input int unsigned width);
+    int unsigned value = 0;
+    for (int unsigned b = 0; b < width; b++) begin
+      if (start + b < RECORD_BITS && bits[start+b]) value = value | (1 << b);
+    end
+    return value;
+  endfunction
+
+  function automatic logic prefix_agrees(input logic [RECORD_BITS-1:0] bits,
+                                         input tile_header_t header, input logic wide);
+    int unsigned depth;
+    int unsigned size;
+    int unsigned length;
+    depth = wide ? 10 : 8;
+    size  = PREFIX_W;
+    for (int unsigned r = 0; r < TILE_ROWS; r++) begin
+      length = record_field(bits, r * LENGTH_W, LENGTH_W);
+      unique case (header.mode)
+        MODE_CONSTANT: if (length != 0) return 1'b0;
+        MODE_RAW: if (length != TILE_COLS * depth) return 1'b0;
+        MODE_COMPRESSED:
+        if (length < TILE_COLS || length > TILE_COLS * (UNARY_MAX + depth)) return 1'b0;
+        default: return 1'b0;
+      endcase
+      size = size + length;
+    end
+    if (header.mode == MODE_COMPRESSED) begin
+      return (size + SECTOR_BITS - 1) / SECTOR_BITS == 32'(header.sectors);
+    end
+    if (header.mode == MODE_RAW) return 32'(header.sectors) == (wide ? 6 : 5);
+    return header.sectors == SECTORS_W'(1);
+  endfunction
+
+  function automatic logic crc_agrees(input logic [RECORD_BITS-1:0] bits,
+                                      input tile_header_t header, input tile_pos_t pos,
+                                      input logic [TAG_W-1:0] tag);
+    logic [15:0] crc;
+    logic feedback;
+    crc = 16'hffff ^ {pos.plane, pos.row, pos.col} ^ {tag, 8'h00};
+    for (int unsigned b = 0; b < 32'(header.sectors) * SECTOR_BITS && b < RECORD_BITS; b++) begin
+      feedback = crc[15] ^ (bits[b] && (b < 48 || b > 63));
+      crc = {crc[14:0], 1'b0} ^ (feedback ? 16'h1021 : 16'h0000);
+    end
+    return crc == 16'(record_field(bits, 48, 16));
+  endfunction
+
+  tile_pos_t load_pos_q;
+  tile_header_t load_header_q;
+  logic [TAG_W-1:0] load_tag_q;
+  logic [MAX_WORDS-1:0][WORD_W-1:0] load_record_q;
+  logic load_ring_q;
+  logic record_prefix_ok[tile_pos_t];
+  logic record_crc_ok[tile_pos_t];
+  load_word_t load_word;
+  logic load_word_valid;
+
+  assign load_word_valid = load_ring_q ? rng_dcp_word_valid : fch_dcp_word_valid;
+  assign load_word = load_ring_q ? rng_dcp_word : fch_dcp_word;
+
+  // Each flag is set one cycle after a fault record or a verify request that
+  // the checker's own record checks do not explain
+  logic crc_fault_unexplained_q;
+  logic verify_unexplained_q;
+
+  always @(posedge clk) begin
+    logic [MAX_WORDS-1:0][WORD_W-1:0] record;
+    crc_fault_unexplained_q <= 1'b0;
+    verify_unexplained_q <= 1'b0;
+    if (!rst_n) begin
+      record_prefix_ok.delete();
+      record_crc_ok.delete();
+    end else begin
+      if (dcp_job_fault_valid && dcp_job_fault.cause == CAUSE_CRC) begin
+        crc_fault_unexplained_q <= !(record_prefix_ok.exists(dcp_job_fault.pos) && record_prefix_ok[
+                                     dcp_job_fault.pos] && !record_crc_ok[dcp_job_fault.pos]);
+      end
+      if (dcp_fch_verify_valid) begin
+        verify_unexplained_q <=
+            !(record_prefix_ok.exists(dcp_fch_verify.pos) && !record_prefix_ok[dcp_fch_verify.pos]);
+      end
+      if (fch_dcp_valid && dcp_fch_ready && !fch_dcp_dispatch.shared &&
+          fch_dcp_dispatch.source != SOURCE_CONCEAL) begin
+        load_pos_q <= fch_dcp_dispatch.pos;
+        load_header_q <= fch_dcp_dispatch.header;
+        load_tag_q <= job_desc.reference_tag;
+        load_ring_q <= fch_dcp_dispatch.source == SOURCE_RING;
+        load_record_q <= '0;
+      end
+      if (load_active_q && load_word_valid) begin
+        record = load_record_q;
+        for (int j = 0; j < QUAD_WORDS; j++) begin
+          if (QUAD_WORDS * load_word.index + j < 2 * load_header_q.sectors &&
+              QUAD_WORDS * load_word.index + j < MAX_WORDS) begin
+            record[QUAD_WORDS*load_word.index+j] = load_word.data[j];
+          end
+        end
+        load_record_q <= record;
+        /* verilator lint_off BLKSEQ */
+        // An associative array takes no nonblocking write, and it is read
+        // above before this point in the same cycle
+        if (load_word.last) begin
+          record_prefix_ok[load_pos_q] = prefix_agrees(record, load_header_q, job_desc.depth10);
+          record_crc_ok[load_pos_q] = crc_agrees(record, load_header_q, load_pos_q, load_tag_q);
+        end
+        /* verilator lint_on BLKSEQ */
+      end
+    end
+  end
+
+  assert_crc_fault_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) !crc_fault_unexplained_q)
+  else $error("CRC fault raised for a record whose CRC agrees");
+
+  assert_verify_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) !verify_unexplained_q)
+  else $error("verify request for a record whose prefix agrees with its header");
 
   // Reset
   assert property (@(posedge clk)

@@ -8,7 +8,20 @@
 module bdn_compressor
   import bdn_pkg::*;
 #(
-    parameter int unsigned TILE_SLOTS = 3
+    parameter int unsigned TILE_SLOTS = 3,
+    parameter int unsigned COLS = TILE_COLS,
+    parameter int unsigned ROWS = TILE_ROWS,
+    parameter int unsigned SAMPLE_BITS = SAMPLE_W,
+    parameter int unsigned DEPTH_NARROW = 8,
+    parameter int unsigned DEPTH_WIDE = 10,
+    parameter int unsigned K_START_NARROW = K_START_8,
+    parameter int unsigned K_START_WIDE = K_START_10,
+    parameter int unsigned K_MAX_NARROW = K_MAX_8,
+    parameter int unsigned K_MAX_WIDE = K_MAX_10,
+    parameter int unsigned ESCAPE = UNARY_MAX,
+    // Samples taken from each transfer, fewer than a row
+    parameter int unsigned BEAT = BEAT_SAMPLES,
+    parameter int unsigned LANE_HALF_WORDS = 8
 ) (
     input  logic         clk,
     input  logic         rst_n,
@@ -26,13 +39,17 @@ module bdn_compressor
 );
 
   localparam int unsigned TILE_SLOT_W = (TILE_SLOTS > 1) ? $clog2(TILE_SLOTS) : 1;
-  localparam int unsigned XFER_W = $clog2(TILE_XFERS);
-  localparam int unsigned COLUMN_W = $clog2(TILE_COLS);
-  localparam int unsigned LANE_HALF_WORDS = 8;
+  localparam int unsigned XFER_W = $clog2(ROWS * COLS / BEAT);
+  localparam int unsigned COLUMN_W = $clog2(COLS);
+  localparam int unsigned BEAT_W = $clog2(BEAT);
+  localparam int unsigned ROW_XFER_W = COLUMN_W - BEAT_W;
+  localparam int unsigned ROW_INDEX_W = XFER_W - ROW_XFER_W;
   localparam int unsigned LANE_ADDR_W = $clog2(LANE_HALF_WORDS) + 1;
   localparam int unsigned LANE_HALVES = 2;
+  localparam logic [SAMPLE_BITS-1:0] MASK_NARROW = SAMPLE_BITS'((1 << DEPTH_NARROW) - 1);
+  localparam logic [SAMPLE_BITS-1:0] MASK_WIDE = SAMPLE_BITS'((1 << DEPTH_WIDE) - 1);
 
-  typedef logic [TILE_ROWS-1:0][TILE_COLS-1:0][SAMPLE_W-1:0] tile_samples_t;
+  typedef logic [ROWS-1:0][COLS-1:0][SAMPLE_BITS-1:0] tile_samples_t;
 
   typedef struct packed {
     logic [TILE_SLOT_W-1:0] slot;
@@ -40,10 +57,10 @@ module bdn_compressor
   } lane_tag_t;
 
   typedef struct packed {
-    logic [TILE_SLOT_W-1:0]             slot;
-    logic                               half;
-    logic                               invalidate;
-    logic [TILE_ROWS-1:0][LENGTH_W-1:0] length;
+    logic [TILE_SLOT_W-1:0]        slot;
+    logic                          half;
+    logic                          invalidate;
+    logic [ROWS-1:0][LENGTH_W-1:0] length;
   } lane_result_t;
 
   function automatic logic [TILE_SLOT_W-1:0] slot_next(input logic [TILE_SLOT_W-1:0] slot);
@@ -51,41 +68,42 @@ module bdn_compressor
   endfunction
 
   // Tile slots
-  tile_samples_t                                  slot_samples_q         [TILE_SLOTS];
-  tile_pos_t                                      slot_pos_q             [TILE_SLOTS];
-  logic          [  TILE_SLOTS-1:0]               slot_full_q;
-  logic          [  TILE_SLOTS-1:0]               slot_scanned_q;
-  logic          [  TILE_SLOTS-1:0]               slot_invalidate_q;
-  logic          [  TILE_SLOTS-1:0]               slot_constant_q;
+  tile_samples_t                                    slot_samples_q         [TILE_SLOTS];
+  tile_pos_t                                        slot_pos_q             [TILE_SLOTS];
+  logic          [ TILE_SLOTS-1:0]                  slot_full_q;
+  logic          [ TILE_SLOTS-1:0]                  slot_scanned_q;
+  logic          [ TILE_SLOTS-1:0]                  slot_invalidate_q;
+  logic          [ TILE_SLOTS-1:0]                  slot_constant_q;
 
   // Capture
-  logic                                           accept_q;
-  logic          [ TILE_SLOT_W-1:0]               capture_slot_q;
-  logic          [      XFER_W-1:0]               capture_xfer_q;
-  logic          [    SAMPLE_W-1:0]               capture_even_q;
-  logic          [    SAMPLE_W-1:0]               capture_odd_q;
-  logic                                           capture_constant_q;
-  logic                                           apt_fire;
-  logic                                           capture_last;
-  logic                                           capture_invalidate;
-  logic          [BEAT_SAMPLES-1:0][SAMPLE_W-1:0] capture_samples;
-  logic          [    SAMPLE_W-1:0]               capture_reference_even;
-  logic          [    SAMPLE_W-1:0]               capture_reference_odd;
-  logic                                           capture_beat_constant;
-  logic                                           capture_tile_constant;
-  logic          [             1:0]               capture_row;
-  logic                                           capture_column_half;
+  logic                                             accept_q;
+  logic          [TILE_SLOT_W-1:0]                  capture_slot_q;
+  logic          [     XFER_W-1:0]                  capture_xfer_q;
+  logic          [SAMPLE_BITS-1:0]                  capture_even_q;
+  logic          [SAMPLE_BITS-1:0]                  capture_odd_q;
+  logic                                             capture_constant_q;
+  logic                                             apt_fire;
+  logic                                             capture_last;
+  logic                                             capture_invalidate;
+  logic          [       BEAT-1:0][SAMPLE_BITS-1:0] capture_samples;
+  logic          [SAMPLE_BITS-1:0]                  capture_reference_even;
+  logic          [SAMPLE_BITS-1:0]                  capture_reference_odd;
+  logic                                             capture_beat_constant;
+  logic                                             capture_tile_constant;
+  logic          [ROW_INDEX_W-1:0]                  capture_row;
+  logic          [ ROW_XFER_W-1:0]                  capture_column_half;
 
   assign cmp_apt_ready = accept_q && !slot_full_q[capture_slot_q];
   assign apt_fire = apt_cmp_valid && cmp_apt_ready;
   assign capture_invalidate = apt_cmp_xfer.invalidate;
   assign capture_last = apt_cmp_xfer.last;
-  assign capture_row = capture_xfer_q[XFER_W-1:1];
-  assign capture_column_half = capture_xfer_q[0];
+  assign capture_row = capture_xfer_q[XFER_W-1:ROW_XFER_W];
+  assign capture_column_half = capture_xfer_q[ROW_XFER_W-1:0];
 
   always_comb begin
-    for (int i = 0; i < BEAT_SAMPLES; i++) begin
-      capture_samples[i] = apt_cmp_xfer.samples[i] & depth_mask(job_desc.depth10);
+    for (int i = 0; i < BEAT; i++) begin
+      capture_samples[i] = SAMPLE_BITS'(apt_cmp_xfer.samples[i])
+                         & (job_desc.depth10 ? MASK_WIDE : MASK_NARROW);
     end
 
     if (capture_xfer_q == '0) begin
@@ -97,7 +115,7 @@ module bdn_compressor
     end
 
     capture_beat_constant = 1'b1;
-    for (int i = 0; i < BEAT_SAMPLES; i += 2) begin
+    for (int i = 0; i < BEAT; i += 2) begin
       if (capture_samples[i] != capture_reference_even) capture_beat_constant = 1'b0;
       if (capture_samples[i+1] != capture_reference_odd) capture_beat_constant = 1'b0;
     end
@@ -130,9 +148,9 @@ module bdn_compressor
 
   always_ff @(posedge clk) begin
     if (apt_fire && !capture_invalidate) begin
-      for (int i = 0; i < BEAT_SAMPLES; i++) begin
+      for (int i = 0; i < BEAT; i++) begin
         slot_samples_q[capture_slot_q][capture_row][{
-          capture_column_half, 4'(i)
+          capture_column_half, BEAT_W'(i)
         }] <= capture_samples[i];
       end
     end
@@ -155,7 +173,7 @@ module bdn_compressor
   logic                                      lane_tag_valid;
   lane_tag_t                                 lane_tag;
   logic                                      lane_done_s6;
-  logic      [  TILE_ROWS-1:0][LENGTH_W-1:0] lane_length_s6;
+  logic      [       ROWS-1:0][LENGTH_W-1:0] lane_length_s6;
   logic                                      asm_scan_release;
   logic                                      asm_scan_release_lanes;
   logic                                      lane_release;
@@ -165,7 +183,7 @@ module bdn_compressor
   assign scan_ready = slot_full_q[scan_next_q] && !slot_scanned_q[scan_next_q];
   assign scan_start = scan_ready && !slot_invalidate_q[scan_next_q]
                     && !lane_half_busy_q[scan_next_half_q]
-                    && (!scan_active_q || scan_column_q == COLUMN_W'(TILE_COLS - 1));
+                    && (!scan_active_q || scan_column_q == COLUMN_W'(COLS - 1));
   assign lanes_empty = !scan_active_q && !lane_tag_valid;
   assign scan_invalidate = scan_ready && slot_invalidate_q[scan_next_q] && lanes_empty;
 
@@ -187,7 +205,7 @@ module bdn_compressor
         scan_half_q <= scan_next_half_q;
         scan_next_half_q <= !scan_next_half_q;
       end else if (scan_active_q) begin
-        if (scan_column_q == COLUMN_W'(TILE_COLS - 1)) scan_active_q <= 1'b0;
+        if (scan_column_q == COLUMN_W'(COLS - 1)) scan_active_q <= 1'b0;
         scan_column_q <= scan_column_q + 1'b1;
       end
       if (scan_start || scan_invalidate) scan_next_q <= slot_next(scan_next_q);
@@ -236,11 +254,11 @@ module bdn_compressor
   end
 
   // Column read
-  logic                               scan_lane_valid_s1;
-  logic [ COLUMN_W-1:0]               scan_lane_column_s1;
-  logic                               scan_lane_chroma_s1;
-  logic                               scan_lane_half_s1;
-  logic [TILE_ROWS-1:0][SAMPLE_W-1:0] scan_lane_sample_s1;
+  logic                                 scan_lane_valid_s1;
+  logic [COLUMN_W-1:0]                  scan_lane_column_s1;
+  logic                                 scan_lane_chroma_s1;
+  logic                                 scan_lane_half_s1;
+  logic [    ROWS-1:0][SAMPLE_BITS-1:0] scan_lane_sample_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) scan_lane_valid_s1 <= 1'b0;
@@ -252,7 +270,7 @@ module bdn_compressor
       scan_lane_column_s1 <= scan_column_q;
       scan_lane_chroma_s1 <= scan_chroma_q;
       scan_lane_half_s1   <= scan_half_q;
-      for (int r = 0; r < TILE_ROWS; r++) begin
+      for (int r = 0; r < ROWS; r++) begin
         scan_lane_sample_s1[r] <= slot_samples_q[scan_slot_q][r][scan_column_q];
       end
     end
@@ -261,17 +279,25 @@ module bdn_compressor
   // Lanes
   /* verilator lint_off UNUSEDSIGNAL */
   // Lanes 1 to 3 finish in the same cycle as lane 0, which the checker confirms
-  logic [TILE_ROWS-1:0] lane_done;
+  logic [ROWS-1:0] lane_done;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [TILE_ROWS-1:0] asm_lane_read_enable;
+  logic [ROWS-1:0] asm_lane_read_enable;
   logic [LANE_ADDR_W-1:0] asm_lane_read_addr;
-  logic [TILE_ROWS-1:0][WORD_W-1:0] lane_asm_read_data;
+  logic [ROWS-1:0][WORD_W-1:0] lane_asm_read_data;
 
-  for (genvar r = 0; r < TILE_ROWS; r++) begin : g_lane
+  for (genvar r = 0; r < ROWS; r++) begin : g_lane
     bdn_compressor_lane #(
-        .FIRST_ROW (r == 0),
-        .COLS      (TILE_COLS),
-        .HALF_WORDS(LANE_HALF_WORDS)
+        .FIRST_ROW     (r == 0),
+        .COLS          (COLS),
+        .HALF_WORDS    (LANE_HALF_WORDS),
+        .SAMPLE_BITS   (SAMPLE_BITS),
+        .DEPTH_NARROW  (DEPTH_NARROW),
+        .DEPTH_WIDE    (DEPTH_WIDE),
+        .K_START_NARROW(K_START_NARROW),
+        .K_START_WIDE  (K_START_WIDE),
+        .K_MAX_NARROW  (K_MAX_NARROW),
+        .K_MAX_WIDE    (K_MAX_WIDE),
+        .ESCAPE        (ESCAPE)
     ) u_lane (
         .clk                 (clk),
         .rst_n               (rst_n),
@@ -346,8 +372,13 @@ module bdn_compressor
   logic asm_idle;
 
   bdn_compressor_assembler #(
-      .TILE_SLOT_W(TILE_SLOT_W),
-      .LANE_ADDR_W(LANE_ADDR_W)
+      .TILE_SLOT_W (TILE_SLOT_W),
+      .LANE_ADDR_W (LANE_ADDR_W),
+      .COLS        (COLS),
+      .ROWS        (ROWS),
+      .SAMPLE_BITS (SAMPLE_BITS),
+      .DEPTH_NARROW(DEPTH_NARROW),
+      .DEPTH_WIDE  (DEPTH_WIDE)
   ) u_assembler (
       .clk                   (clk),
       .rst_n                 (rst_n),

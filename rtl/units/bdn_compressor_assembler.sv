@@ -8,37 +8,42 @@
 module bdn_compressor_assembler
   import bdn_pkg::*;
 #(
-    parameter  int unsigned TILE_SLOT_W = 2,
-    parameter  int unsigned LANE_ADDR_W = 4,
+    parameter int unsigned TILE_SLOT_W = 2,
+    parameter int unsigned LANE_ADDR_W = 4,
+    parameter int unsigned COLS = TILE_COLS,
+    parameter int unsigned ROWS = TILE_ROWS,
+    parameter int unsigned SAMPLE_BITS = SAMPLE_W,
+    parameter int unsigned DEPTH_NARROW = 8,
+    parameter int unsigned DEPTH_WIDE = 10,
     localparam int unsigned LANE_WORD_W = LANE_ADDR_W - 1
 ) (
-    input  logic                                                        clk,
-    input  logic                                                        rst_n,
-    input  logic                                                        depth10,
-    input  logic         [      TAG_W-1:0]                              target_tag,
+    input  logic                                                          clk,
+    input  logic                                                          rst_n,
+    input  logic                                                          depth10,
+    input  logic         [      TAG_W-1:0]                                target_tag,
     // Tiles from the lanes
-    input  logic                                                        scan_asm_valid,
-    input  logic         [TILE_SLOT_W-1:0]                              scan_asm_slot,
-    input  logic                                                        scan_asm_half,
-    input  logic                                                        scan_asm_invalidate,
-    input  logic         [  TILE_ROWS-1:0][ LENGTH_W-1:0]               scan_asm_length,
-    output logic                                                        asm_scan_ready,
+    input  logic                                                          scan_asm_valid,
+    input  logic         [TILE_SLOT_W-1:0]                                scan_asm_slot,
+    input  logic                                                          scan_asm_half,
+    input  logic                                                          scan_asm_invalidate,
+    input  logic         [       ROWS-1:0][LENGTH_W-1:0]                  scan_asm_length,
+    output logic                                                          asm_scan_ready,
     // Tile slot being assembled
-    output logic         [TILE_SLOT_W-1:0]                              asm_scan_slot,
-    input  logic         [  TILE_ROWS-1:0][TILE_COLS-1:0][SAMPLE_W-1:0] scan_asm_samples,
-    input  tile_pos_t                                                   scan_asm_pos,
-    input  logic                                                        scan_asm_constant,
-    output logic                                                        asm_scan_release,
-    output logic                                                        asm_scan_release_lanes,
+    output logic         [TILE_SLOT_W-1:0]                                asm_scan_slot,
+    input  logic         [       ROWS-1:0][    COLS-1:0][SAMPLE_BITS-1:0] scan_asm_samples,
+    input  tile_pos_t                                                     scan_asm_pos,
+    input  logic                                                          scan_asm_constant,
+    output logic                                                          asm_scan_release,
+    output logic                                                          asm_scan_release_lanes,
     // Substream buffers
-    output logic         [  TILE_ROWS-1:0]                              asm_lane_read_enable,
-    output logic         [LANE_ADDR_W-1:0]                              asm_lane_read_addr,
-    input  logic         [  TILE_ROWS-1:0][   WORD_W-1:0]               lane_asm_read_data,
+    output logic         [       ROWS-1:0]                                asm_lane_read_enable,
+    output logic         [LANE_ADDR_W-1:0]                                asm_lane_read_addr,
+    input  logic         [       ROWS-1:0][  WORD_W-1:0]                  lane_asm_read_data,
     // Write engine
-    output logic                                                        cmp_wre_valid,
-    output record_word_t                                                cmp_wre_word,
-    input  logic                                                        wre_cmp_ready,
-    output logic                                                        asm_scan_idle
+    output logic                                                          cmp_wre_valid,
+    output record_word_t                                                  cmp_wre_word,
+    input  logic                                                          wre_cmp_ready,
+    output logic                                                          asm_scan_idle
 );
 
   localparam int unsigned RECORD_SLOTS = 2;
@@ -47,7 +52,12 @@ module bdn_compressor_assembler
   localparam int unsigned ACC_W = 2 * WORD_W;
   localparam int unsigned CHUNK_LENGTH_W = $clog2(WORD_W + 1);
   localparam int unsigned FILL_W = $clog2(WORD_W);
-  localparam int unsigned RECORD_BITS = MAX_WORDS * WORD_W;
+  localparam int unsigned ROW_INDEX_W = $clog2(ROWS);
+  localparam int unsigned RAW_BITS_NARROW = PREFIX_W + ROWS * COLS * DEPTH_NARROW;
+  localparam int unsigned RAW_BITS_WIDE = PREFIX_W + ROWS * COLS * DEPTH_WIDE;
+  localparam int unsigned RAW_SECTORS_NARROW = (RAW_BITS_NARROW + SECTOR_BITS - 1) / SECTOR_BITS;
+  localparam int unsigned RAW_SECTORS_WIDE = (RAW_BITS_WIDE + SECTOR_BITS - 1) / SECTOR_BITS;
+  localparam int unsigned RECORD_BITS = 2 * RAW_SECTORS_WIDE * WORD_W;
   localparam int unsigned OUT_DEPTH = 3;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
 
@@ -72,7 +82,7 @@ module bdn_compressor_assembler
   logic [TILE_SLOT_W-1:0] build_slot_q;
   logic build_half_q;
   logic build_invalidate_q;
-  logic [TILE_ROWS-1:0][LENGTH_W-1:0] build_length_q;
+  logic [ROWS-1:0][LENGTH_W-1:0] build_length_q;
   logic [TOTAL_W-1:0] build_total_q;
   logic [RECORD_SLOTS-1:0] record_busy_q;
   logic record_half_q;
@@ -108,16 +118,16 @@ module bdn_compressor_assembler
   tile_mode_e decide_mode;
   tile_header_t decide_bare;
   tile_header_t decide_header;
-  logic [TILE_ROWS-1:0][WORD_INDEX_W-1:0] lane_last_word;
-  logic [TILE_ROWS-1:0][CHUNK_LENGTH_W-1:0] lane_last_length;
+  logic [ROWS-1:0][WORD_INDEX_W-1:0] lane_last_word;
+  logic [ROWS-1:0][CHUNK_LENGTH_W-1:0] lane_last_length;
 
   always_comb begin
-    length_sum = (TOTAL_W'(build_length_q[0]) + TOTAL_W'(build_length_q[1]))
-               + (TOTAL_W'(build_length_q[2]) + TOTAL_W'(build_length_q[3])) + TOTAL_W'(PREFIX_W);
+    length_sum = TOTAL_W'(PREFIX_W);
+    for (int r = 0; r < ROWS; r++) length_sum = length_sum + TOTAL_W'(build_length_q[r]);
   end
 
   always_comb begin
-    raw_bits = depth10 ? TOTAL_W'(RAW_BITS_10) : TOTAL_W'(RAW_BITS_8);
+    raw_bits = depth10 ? TOTAL_W'(RAW_BITS_WIDE) : TOTAL_W'(RAW_BITS_NARROW);
     if (build_invalidate_q) begin
       decide_mode = MODE_INVALID;
       decide_sectors = '0;
@@ -129,7 +139,7 @@ module bdn_compressor_assembler
       decide_sectors = record_sectors(build_total_q[10:0]);
     end else begin
       decide_mode = MODE_RAW;
-      decide_sectors = depth10 ? SECTORS_W'(6) : SECTORS_W'(5);
+      decide_sectors = depth10 ? SECTORS_W'(RAW_SECTORS_WIDE) : SECTORS_W'(RAW_SECTORS_NARROW);
     end
     decide_bare.mode = decide_mode;
     decide_bare.sectors = decide_sectors;
@@ -139,7 +149,7 @@ module bdn_compressor_assembler
     decide_header = decide_bare;
     decide_header.parity = header_parity(decide_bare);
 
-    for (int r = 0; r < TILE_ROWS; r++) begin
+    for (int r = 0; r < ROWS; r++) begin
       logic [LENGTH_W-1:0] length_less;
       length_less = build_length_q[r] - 1'b1;
       lane_last_word[r] = WORD_INDEX_W'(length_less[LENGTH_W-1:FILL_W]);
@@ -148,19 +158,18 @@ module bdn_compressor_assembler
   end
 
   // Compressed chunk sequencer
-  logic [TILE_ROWS-1:0][WORD_INDEX_W-1:0] chunk_last_word_q;
-  logic [TILE_ROWS-1:0][CHUNK_LENGTH_W-1:0] chunk_last_length_q;
+  logic [ROWS-1:0][WORD_INDEX_W-1:0] chunk_last_word_q;
+  logic [ROWS-1:0][CHUNK_LENGTH_W-1:0] chunk_last_length_q;
   logic chunk_prefix_q;
-  logic [$clog2(TILE_ROWS)-1:0] chunk_lane_q;
+  logic [ROW_INDEX_W-1:0] chunk_lane_q;
   logic [LANE_WORD_W-1:0] chunk_word_q;
   logic chunk_final;
   logic chunk_issue;
   logic [CHUNK_LENGTH_W-1:0] chunk_length;
 
   assign chunk_issue = (build_state_q == BUILD_PACK);
-  assign chunk_final = !chunk_prefix_q && (chunk_lane_q == $clog2(
-      TILE_ROWS
-  )'(TILE_ROWS - 1)) && (WORD_INDEX_W'(chunk_word_q) == chunk_last_word_q[chunk_lane_q]);
+  assign chunk_final = !chunk_prefix_q && (chunk_lane_q == ROW_INDEX_W'(ROWS - 1))
+                     && (WORD_INDEX_W'(chunk_word_q) == chunk_last_word_q[chunk_lane_q]);
 
   always_comb begin
     if (chunk_prefix_q) chunk_length = CHUNK_LENGTH_W'(PREFIX_W);
@@ -176,18 +185,19 @@ module bdn_compressor_assembler
   // Packer, one cycle behind the sequencer
   logic pack_valid_q;
   logic pack_prefix_q;
-  logic [$clog2(TILE_ROWS)-1:0] pack_lane_q;
+  logic [ROW_INDEX_W-1:0] pack_lane_q;
   logic [CHUNK_LENGTH_W-1:0] pack_length_q;
   logic [ACC_W-1:0] acc_q;
   logic [FILL_W-1:0] fill_q;
   logic [WORD_W-1:0] pack_chunk;
   logic [ACC_W-1:0] acc_merged;
   logic [FILL_W+1:0] fill_total;
-  tile_prefix_t build_prefix;
+  logic [PREFIX_W-1:0] build_prefix;
 
+  // Length fields of rows the tile does not have stay zero, and so does the CRC field
   always_comb begin
-    build_prefix.crc = '0;
-    build_prefix.length = build_length_q;
+    build_prefix = '0;
+    build_prefix[ROWS*LENGTH_W-1:0] = build_length_q;
     pack_chunk = pack_prefix_q ? WORD_W'(build_prefix) : lane_asm_read_data[pack_lane_q];
     acc_merged = acc_q | (ACC_W'(pack_chunk) << fill_q);
     fill_total = (FILL_W + 2)'(fill_q) + (FILL_W + 2)'(pack_length_q);
@@ -195,7 +205,7 @@ module bdn_compressor_assembler
 
   // Fixed records from the tile slot
   logic [RECORD_BITS-1:0] fixed_record;
-  logic [SAMPLE_W-1:0] constant_second;
+  logic [SAMPLE_BITS-1:0] constant_second;
 
   always_comb begin
     fixed_record = '0;
@@ -204,23 +214,25 @@ module bdn_compressor_assembler
       fixed_record = '0;
     end else if (scan_asm_constant) begin
       if (depth10) begin
-        fixed_record[PREFIX_W+:SAMPLE_W] = scan_asm_samples[0][0];
-        fixed_record[PREFIX_W+SAMPLE_W+:SAMPLE_W] = constant_second;
+        fixed_record[PREFIX_W+:DEPTH_WIDE] = scan_asm_samples[0][0][DEPTH_WIDE-1:0];
+        fixed_record[PREFIX_W+DEPTH_WIDE+:DEPTH_WIDE] = constant_second[DEPTH_WIDE-1:0];
       end else begin
-        fixed_record[PREFIX_W+:8]   = scan_asm_samples[0][0][7:0];
-        fixed_record[PREFIX_W+8+:8] = constant_second[7:0];
+        fixed_record[PREFIX_W+:DEPTH_NARROW] = scan_asm_samples[0][0][DEPTH_NARROW-1:0];
+        fixed_record[PREFIX_W+DEPTH_NARROW+:DEPTH_NARROW] = constant_second[DEPTH_NARROW-1:0];
       end
     end else begin
-      for (int r = 0; r < TILE_ROWS; r++) begin
-        fixed_record[r*LENGTH_W+:LENGTH_W] = depth10 ? LENGTH_W'(TILE_COLS * 10)
-                                                     : LENGTH_W'(TILE_COLS * 8);
+      for (int r = 0; r < ROWS; r++) begin
+        fixed_record[r*LENGTH_W+:LENGTH_W] = depth10 ? LENGTH_W'(COLS * DEPTH_WIDE)
+                                                     : LENGTH_W'(COLS * DEPTH_NARROW);
       end
-      for (int r = 0; r < TILE_ROWS; r++) begin
-        for (int c = 0; c < TILE_COLS; c++) begin
+      for (int r = 0; r < ROWS; r++) begin
+        for (int c = 0; c < COLS; c++) begin
           if (depth10) begin
-            fixed_record[PREFIX_W+(r*TILE_COLS+c)*10+:10] = scan_asm_samples[r][c];
+            fixed_record[PREFIX_W+(r*COLS+c)*DEPTH_WIDE+:DEPTH_WIDE] =
+                scan_asm_samples[r][c][DEPTH_WIDE-1:0];
           end else begin
-            fixed_record[PREFIX_W+(r*TILE_COLS+c)*8+:8] = scan_asm_samples[r][c][7:0];
+            fixed_record[PREFIX_W+(r*COLS+c)*DEPTH_NARROW+:DEPTH_NARROW] =
+                scan_asm_samples[r][c][DEPTH_NARROW-1:0];
           end
         end
       end

@@ -7,7 +7,21 @@
 
 module bdn_decompressor
   import bdn_pkg::*;
-(
+#(
+    parameter int unsigned COLS = TILE_COLS,
+    parameter int unsigned ROWS = TILE_ROWS,
+    parameter int unsigned SAMPLE_BITS = SAMPLE_W,
+    parameter int unsigned DEPTH_NARROW = 8,
+    parameter int unsigned DEPTH_WIDE = 10,
+    parameter int unsigned K_START_NARROW = K_START_8,
+    parameter int unsigned K_START_WIDE = K_START_10,
+    parameter int unsigned K_MAX_NARROW = K_MAX_8,
+    parameter int unsigned K_MAX_WIDE = K_MAX_10,
+    parameter int unsigned ESCAPE = UNARY_MAX,
+    // Samples per output beat at each depth
+    parameter int unsigned BEAT_NARROW = BEAT_SAMPLES,
+    parameter int unsigned BEAT_WIDE = BEAT_SAMPLES / 2
+) (
     input  logic            clk,
     input  logic            rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -40,12 +54,17 @@ module bdn_decompressor
   localparam int unsigned SLOTS = 2;
   localparam int unsigned BIT_ADDR_W = LENGTH_W + 3;
   localparam int unsigned WORD_ADDR_W = BIT_ADDR_W - 7;
-  localparam int unsigned PAIR_W = $clog2(TILE_COLS / 2);
+  localparam int unsigned PAIR_W = $clog2(COLS / 2);
   localparam int unsigned RESIDUAL_DEPTH = 8;
-  localparam int unsigned RESIDUAL_W = 2 + 2 * SAMPLE_W;
+  localparam int unsigned RESIDUAL_W = 2 + 2 * SAMPLE_BITS;
   localparam int unsigned RESIDUAL_COUNT_W = $clog2(RESIDUAL_DEPTH + 1);
   localparam int unsigned USERS_W = 3;
   localparam int unsigned QUAD_BITS = QUAD_WORDS * WORD_W;
+  localparam int unsigned RAW_SECTORS_NARROW =
+      (PREFIX_W + ROWS * COLS * DEPTH_NARROW + SECTOR_BITS - 1) / SECTOR_BITS;
+  localparam int unsigned RAW_SECTORS_WIDE =
+      (PREFIX_W + ROWS * COLS * DEPTH_WIDE + SECTOR_BITS - 1) / SECTOR_BITS;
+  localparam int unsigned RECORD_WORDS = 2 * RAW_SECTORS_WIDE;
 
   logic depth10;
 
@@ -67,15 +86,15 @@ module bdn_decompressor
   logic         [SLOTS-1:0]                                   slot_prefix_range_q;
   logic         [SLOTS-1:0]                                   slot_verify_q;
   logic         [SLOTS-1:0][   SECTORS_W-1:0]                 slot_verify_sectors_q;
-  logic         [SLOTS-1:0][   TILE_ROWS-1:1][BIT_ADDR_W-1:0] slot_start_q;
+  logic         [SLOTS-1:0][        ROWS-1:1][BIT_ADDR_W-1:0] slot_start_q;
   logic         [SLOTS-1:0][  BIT_ADDR_W-1:0]                 slot_total_q;
   logic         [SLOTS-1:0]                                   slot_checked_q;
   logic         [SLOTS-1:0]                                   slot_fault_q;
   fault_cause_e [SLOTS-1:0]                                   slot_cause_q;
   logic         [SLOTS-1:0]                                   slot_report_q;
   logic         [SLOTS-1:0]                                   slot_mark_q;
-  logic         [SLOTS-1:0][   MAX_WORDS-1:0][    WORD_W-1:0] record_q;
-  logic         [SLOTS-1:0][   TILE_ROWS-1:0]                 slot_parsed_q;
+  logic         [SLOTS-1:0][RECORD_WORDS-1:0][    WORD_W-1:0] record_q;
+  logic         [SLOTS-1:0][        ROWS-1:0]                 slot_parsed_q;
   logic         [SLOTS-1:0][     USERS_W-1:0]                 slot_old_users_q;
   logic         [SLOTS-1:0]                                   out_checked_q;
   logic         [SLOTS-1:0]                                   out_fault_q;
@@ -148,8 +167,8 @@ module bdn_decompressor
         slot_header_q[s] <= fch_dcp_dispatch.header;
         slot_ring_q[s] <= (fch_dcp_dispatch.source == SOURCE_RING);
         slot_tag_q[s] <= job_desc.reference_tag;
-        slot_words_q[s]  <= (fch_dcp_dispatch.header.sectors > SECTORS_W'(MAX_SECTORS)) ?
-            WORD_INDEX_W'(MAX_WORDS) : WORD_INDEX_W'({fch_dcp_dispatch.header.sectors, 1'b0});
+        slot_words_q[s]  <= (fch_dcp_dispatch.header.sectors > SECTORS_W'(RAW_SECTORS_WIDE)) ?
+            WORD_INDEX_W'(RECORD_WORDS) : WORD_INDEX_W'({fch_dcp_dispatch.header.sectors, 1'b0});
       end
     end
   end
@@ -191,7 +210,9 @@ module bdn_decompressor
   always_ff @(posedge clk) begin
     if (load_fire) begin
       for (int j = 0; j < QUAD_WORDS; j++) begin
-        if (word.index < 2'(QUADS)) record_q[load_slot_q][QUAD_WORDS*word.index+j] <= word.data[j];
+        if (32'({word.index, 2'(j)}) < RECORD_WORDS) begin
+          record_q[load_slot_q][QUAD_WORDS*word.index+j] <= word.data[j];
+        end
       end
     end
   end
@@ -249,42 +270,44 @@ module bdn_decompressor
   end
 
   // Prefix: lane offsets and length ranges
-  logic [TILE_ROWS-1:0][LENGTH_W-1:0] lengths;
-  logic [BIT_ADDR_W-1:0] start1;
-  logic [BIT_ADDR_W-1:0] start2;
-  logic [BIT_ADDR_W-1:0] start3;
+  logic [ROWS-1:0][LENGTH_W-1:0] lengths;
+  logic [ROWS-1:1][BIT_ADDR_W-1:0] starts;
   logic [BIT_ADDR_W-1:0] total;
   logic lengths_ok;
   logic prefix_zero;
   logic prefix_range;
   tile_mode_e prefix_mode;
 
-  assign lengths = crc_quad_s1[TILE_ROWS*LENGTH_W-1:0];
+  assign lengths = crc_quad_s1[ROWS*LENGTH_W-1:0];
   assign prefix_mode = slot_header_q[crc_slot_s1].mode;
-  assign start1 = BIT_ADDR_W'(PREFIX_W) + BIT_ADDR_W'(lengths[0]);
-  assign start2 = start1 + BIT_ADDR_W'(lengths[1]);
-  assign start3 = BIT_ADDR_W'(PREFIX_W) + BIT_ADDR_W'(lengths[0]) + BIT_ADDR_W'(lengths[1]) +
-                  BIT_ADDR_W'(lengths[2]);
-  assign total = BIT_ADDR_W'(PREFIX_W) + (BIT_ADDR_W'(lengths[0]) + BIT_ADDR_W'(lengths[1])) +
-                 (BIT_ADDR_W'(lengths[2]) + BIT_ADDR_W'(lengths[3]));
+
+  always_comb begin
+    logic [BIT_ADDR_W-1:0] offset;
+    offset = BIT_ADDR_W'(PREFIX_W) + BIT_ADDR_W'(lengths[0]);
+    for (int r = 1; r < ROWS; r++) begin
+      starts[r] = offset;
+      offset = offset + BIT_ADDR_W'(lengths[r]);
+    end
+    total = offset;
+  end
 
   always_comb begin
     logic [LENGTH_W-1:0] raw_length;
     logic [LENGTH_W-1:0] max_length;
-    raw_length = depth10 ? LENGTH_W'(TILE_COLS * 10) : LENGTH_W'(TILE_COLS * 8);
-    max_length = depth10 ? LENGTH_W'(TILE_COLS * (UNARY_MAX + 10)) :
-                           LENGTH_W'(TILE_COLS * (UNARY_MAX + 8));
+    raw_length = depth10 ? LENGTH_W'(COLS * DEPTH_WIDE) : LENGTH_W'(COLS * DEPTH_NARROW);
+    max_length = depth10 ? LENGTH_W'(COLS * (ESCAPE + DEPTH_WIDE)) :
+                           LENGTH_W'(COLS * (ESCAPE + DEPTH_NARROW));
     lengths_ok = 1'b1;
     prefix_zero = 1'b1;
     prefix_range = 1'b1;
-    for (int r = 0; r < TILE_ROWS; r++) begin
-      prefix_zero = prefix_zero && lengths[r] == '0;
-      prefix_range = prefix_range && lengths[r] >= LENGTH_W'(TILE_COLS) && lengths[r] <= max_length;
+    for (int r = 0; r < ROWS; r++) begin
+      prefix_zero  = prefix_zero && lengths[r] == '0;
+      prefix_range = prefix_range && lengths[r] >= LENGTH_W'(COLS) && lengths[r] <= max_length;
       unique case (prefix_mode)
         MODE_CONSTANT: lengths_ok = lengths_ok && lengths[r] == '0;
         MODE_RAW: lengths_ok = lengths_ok && lengths[r] == raw_length;
         MODE_COMPRESSED:
-        lengths_ok = lengths_ok && lengths[r] >= LENGTH_W'(TILE_COLS) && lengths[r] <= max_length;
+        lengths_ok = lengths_ok && lengths[r] >= LENGTH_W'(COLS) && lengths[r] <= max_length;
         default: lengths_ok = 1'b0;
       endcase
     end
@@ -292,7 +315,7 @@ module bdn_decompressor
 
   always_ff @(posedge clk) begin
     if (crc_valid_s1 && crc_first_s1) begin
-      slot_start_q[crc_slot_s1]      <= {start3, start2, start1};
+      slot_start_q[crc_slot_s1]      <= starts;
       slot_total_q[crc_slot_s1]      <= total;
       slot_lengths_ok_q[crc_slot_s1] <= lengths_ok;
     end
@@ -351,7 +374,8 @@ module bdn_decompressor
               (BIT_ADDR_W - 8)'(slot_total_q[decide_slot_q][7:0] != '0);
     unique case (slot_header_q[decide_slot_q].mode)
       MODE_CONSTANT: implied_sectors = SECTORS_W'(1);
-      MODE_RAW: implied_sectors = depth10 ? SECTORS_W'(6) : SECTORS_W'(5);
+      MODE_RAW:
+      implied_sectors = depth10 ? SECTORS_W'(RAW_SECTORS_WIDE) : SECTORS_W'(RAW_SECTORS_NARROW);
       default:
       implied_sectors = (rounded[BIT_ADDR_W-9:SECTORS_W] != '0) ? '0 : rounded[SECTORS_W-1:0];
     endcase
@@ -363,7 +387,8 @@ module bdn_decompressor
     prefix_sectors = slot_prefix_zero_q[decide_slot_q] ? SECTORS_W'(1) : rounded[SECTORS_W-1:0];
     prefix_legal = slot_prefix_zero_q[decide_slot_q] || (slot_prefix_range_q[decide_slot_q] &&
         rounded[BIT_ADDR_W-9:SECTORS_W] == '0 &&
-        rounded[SECTORS_W-1:0] <= (depth10 ? SECTORS_W'(6) : SECTORS_W'(5)));
+        rounded[SECTORS_W-1:0] <= (depth10 ? SECTORS_W'(RAW_SECTORS_WIDE) :
+                                             SECTORS_W'(RAW_SECTORS_NARROW)));
     decide_verify = !slot_ecc_q[decide_slot_q] && !prefix_ok && prefix_legal;
 
     if (slot_ecc_q[decide_slot_q]) decide_cause = CAUSE_ECC;
@@ -377,23 +402,23 @@ module bdn_decompressor
   end
 
   // Parsers
-  logic [TILE_ROWS-1:0]                                   parse_slot_q;
-  logic [TILE_ROWS-1:0]                                   done_slot_q;
-  logic [    SLOTS-1:0][       TILE_ROWS-1:0]             parse_pending_q;
-  logic [TILE_ROWS-1:0]                                   tile_take;
-  logic [TILE_ROWS-1:0][      BIT_ADDR_W-1:0]             fetch_addr;
-  logic [TILE_ROWS-1:0]                                   fetch_next;
-  logic [TILE_ROWS-1:0][                 2:0][WORD_W-1:0] fetch_words;
-  logic [TILE_ROWS-1:0]                                   pair_ready;
-  logic [TILE_ROWS-1:0]                                   pair_valid;
-  logic [TILE_ROWS-1:0][      RESIDUAL_W-1:0]             pair_data;
-  logic [TILE_ROWS-1:0]                                   row_done;
-  logic [TILE_ROWS-1:0]                                   row_length_ok;
-  logic [TILE_ROWS-1:0][      BIT_ADDR_W-1:0]             row_end;
-  logic [TILE_ROWS-1:0]                                   residual_valid;
-  logic [TILE_ROWS-1:0][      RESIDUAL_W-1:0]             residual;
-  logic [TILE_ROWS-1:0]                                   residual_pop;
-  logic [TILE_ROWS-1:0][RESIDUAL_COUNT_W-1:0]             residual_count;
+  logic [ ROWS-1:0]                                   parse_slot_q;
+  logic [ ROWS-1:0]                                   done_slot_q;
+  logic [SLOTS-1:0][            ROWS-1:0]             parse_pending_q;
+  logic [ ROWS-1:0]                                   tile_take;
+  logic [ ROWS-1:0][      BIT_ADDR_W-1:0]             fetch_addr;
+  logic [ ROWS-1:0]                                   fetch_next;
+  logic [ ROWS-1:0][                 2:0][WORD_W-1:0] fetch_words;
+  logic [ ROWS-1:0]                                   pair_ready;
+  logic [ ROWS-1:0]                                   pair_valid;
+  logic [ ROWS-1:0][      RESIDUAL_W-1:0]             pair_data;
+  logic [ ROWS-1:0]                                   row_done;
+  logic [ ROWS-1:0]                                   row_length_ok;
+  logic [ ROWS-1:0][      BIT_ADDR_W-1:0]             row_end;
+  logic [ ROWS-1:0]                                   residual_valid;
+  logic [ ROWS-1:0][      RESIDUAL_W-1:0]             residual;
+  logic [ ROWS-1:0]                                   residual_pop;
+  logic [ ROWS-1:0][RESIDUAL_COUNT_W-1:0]             residual_count;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -401,7 +426,7 @@ module bdn_decompressor
       done_slot_q     <= '0;
       parse_pending_q <= '0;
     end else begin
-      for (int r = 0; r < TILE_ROWS; r++) begin
+      for (int r = 0; r < ROWS; r++) begin
         if (tile_take[r]) begin
           parse_slot_q[r] <= !parse_slot_q[r];
           parse_pending_q[parse_slot_q[r]][r] <= 1'b0;
@@ -411,11 +436,11 @@ module bdn_decompressor
       // Parsing starts before the load ends. Lane 0 starts at the prefix end,
       // and the other lanes once the first quad has given their offsets.
       if (load_fire && word.index == '0) parse_pending_q[load_slot_q][0] <= 1'b1;
-      if (crc_valid_s1 && crc_first_s1) parse_pending_q[crc_slot_s1][TILE_ROWS-1:1] <= '1;
+      if (crc_valid_s1 && crc_first_s1) parse_pending_q[crc_slot_s1][ROWS-1:1] <= '1;
     end
   end
 
-  for (genvar r = 0; r < TILE_ROWS; r++) begin : g_parse
+  for (genvar r = 0; r < ROWS; r++) begin : g_parse
     logic                   slot;
     logic                   fetch_slot;
     logic [WORD_ADDR_W-1:0] word_index;
@@ -432,7 +457,7 @@ module bdn_decompressor
         logic [WORD_ADDR_W-1:0] index;
         index = word_index + WORD_ADDR_W'(j);
         fetch_words[r][j] = '0;
-        for (int w = 0; w < MAX_WORDS; w++) begin
+        for (int w = 0; w < RECORD_WORDS; w++) begin
           if (index == WORD_ADDR_W'(w) && WORD_INDEX_W'(w) < slot_words_q[fetch_slot]) begin
             fetch_words[r][j] = record_q[fetch_slot][w];
           end
@@ -445,7 +470,7 @@ module bdn_decompressor
     end else begin : g_rest
       assign start = slot_start_q[slot][r];
     end
-    if (r == TILE_ROWS - 1) begin : g_last
+    if (r == ROWS - 1) begin : g_last
       assign finish = slot_total_q[done_slot_q[r]];
     end else begin : g_inner
       assign finish = slot_start_q[done_slot_q[r]][r+1];
@@ -469,7 +494,16 @@ module bdn_decompressor
                          (slot_loaded_q[slot] >= slot_words_q[slot]);
 
     bdn_decompressor_parser #(
-        .BIT_ADDR_W(BIT_ADDR_W)
+        .BIT_ADDR_W    (BIT_ADDR_W),
+        .COLS          (COLS),
+        .SAMPLE_BITS   (SAMPLE_BITS),
+        .DEPTH_NARROW  (DEPTH_NARROW),
+        .DEPTH_WIDE    (DEPTH_WIDE),
+        .K_START_NARROW(K_START_NARROW),
+        .K_START_WIDE  (K_START_WIDE),
+        .K_MAX_NARROW  (K_MAX_NARROW),
+        .K_MAX_WIDE    (K_MAX_WIDE),
+        .ESCAPE        (ESCAPE)
     ) u_parser (
         .clk(clk),
         .rst_n(rst_n),
@@ -490,8 +524,8 @@ module bdn_decompressor
         .pair_valid(pair_valid[r]),
         .pair_literal(pair_data[r][RESIDUAL_W-1]),
         .pair_chroma(pair_data[r][RESIDUAL_W-2]),
-        .pair_value0(pair_data[r][SAMPLE_W-1:0]),
-        .pair_value1(pair_data[r][2*SAMPLE_W-1:SAMPLE_W]),
+        .pair_value0(pair_data[r][SAMPLE_BITS-1:0]),
+        .pair_value1(pair_data[r][2*SAMPLE_BITS-1:SAMPLE_BITS]),
         .row_done(row_done[r]),
         .row_end(row_end[r])
     );
@@ -530,7 +564,7 @@ module bdn_decompressor
     fault_raise = '0;
     fault_raise_cause = {SLOTS{CAUSE_LENGTH}};
     fault_raise_verify = '0;
-    for (int r = 0; r < TILE_ROWS; r++) begin
+    for (int r = 0; r < ROWS; r++) begin
       if (row_done[r] && !row_length_ok[r]) fault_raise[done_slot_q[r]] = 1'b1;
     end
     if (decide_valid_q && decide_cause != CAUSE_NONE) begin
@@ -607,22 +641,22 @@ module bdn_decompressor
   assign dcp_fch_verify.sectors = slot_verify_sectors_q[verify_slot];
 
   // Reconstruction wavefront
-  logic [TILE_ROWS-1:1] wave_q;
-  logic [TILE_ROWS-1:0] lane_active;
+  logic [ROWS-1:1] wave_q;
+  logic [ROWS-1:0] lane_active;
   logic step;
-  logic [TILE_ROWS-1:0] recon_slot_q;
-  logic [TILE_ROWS-1:0][PAIR_W-1:0] lane_pair_index;
-  logic [TILE_ROWS-1:0][1:0][SAMPLE_W-1:0] lane_pair;
-  logic [TILE_ROWS-1:0][1:0][SAMPLE_W-1:0] lane_left;
-  logic [TILE_ROWS-1:0][1:0][SAMPLE_W-1:0] above_q;
-  logic [TILE_ROWS-1:0][1:0][SAMPLE_W-1:0] above_left_q;
+  logic [ROWS-1:0] recon_slot_q;
+  logic [ROWS-1:0][PAIR_W-1:0] lane_pair_index;
+  logic [ROWS-1:0][1:0][SAMPLE_BITS-1:0] lane_pair;
+  logic [ROWS-1:0][1:0][SAMPLE_BITS-1:0] lane_left;
+  logic [ROWS-1:0][1:0][SAMPLE_BITS-1:0] above_q;
+  logic [ROWS-1:0][1:0][SAMPLE_BITS-1:0] above_left_q;
 
   // Lane 0 starts a tile only once the output has let go of the slot's last tile
   assign lane_active = {
     wave_q,
     residual_valid[0] && (lane_pair_index[0] != '0 || slot_old_users_q[recon_slot_q[0]] == '0)
   };
-  assign step = &(~wave_q | residual_valid[TILE_ROWS-1:1]);
+  assign step = &(~wave_q | residual_valid[ROWS-1:1]);
   assign residual_pop = step ? lane_active : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -632,9 +666,9 @@ module bdn_decompressor
       above_q      <= '0;
       above_left_q <= '0;
     end else begin
-      if (step) wave_q <= lane_active[TILE_ROWS-2:0];
-      for (int r = 0; r < TILE_ROWS; r++) begin
-        if (residual_pop[r] && lane_pair_index[r] == PAIR_W'(TILE_COLS / 2 - 1)) begin
+      if (step) wave_q <= lane_active[ROWS-2:0];
+      for (int r = 0; r < ROWS; r++) begin
+        if (residual_pop[r] && lane_pair_index[r] == PAIR_W'(COLS / 2 - 1)) begin
           recon_slot_q[r] <= !recon_slot_q[r];
         end
         if (step && r > 0) begin
@@ -645,9 +679,13 @@ module bdn_decompressor
     end
   end
 
-  for (genvar r = 0; r < TILE_ROWS; r++) begin : g_lane
+  for (genvar r = 0; r < ROWS; r++) begin : g_lane
     bdn_decompressor_lane #(
-        .FIRST_ROW(r == 0)
+        .FIRST_ROW   (r == 0),
+        .COLS        (COLS),
+        .SAMPLE_BITS (SAMPLE_BITS),
+        .DEPTH_NARROW(DEPTH_NARROW),
+        .DEPTH_WIDE  (DEPTH_WIDE)
     ) u_lane (
         .clk            (clk),
         .rst_n          (rst_n),
@@ -656,8 +694,8 @@ module bdn_decompressor
         .step           (step),
         .active         (lane_active[r]),
         .pair_literal   (residual[r][RESIDUAL_W-1]),
-        .pair_value0    (residual[r][SAMPLE_W-1:0]),
-        .pair_value1    (residual[r][2*SAMPLE_W-1:SAMPLE_W]),
+        .pair_value0    (residual[r][SAMPLE_BITS-1:0]),
+        .pair_value1    (residual[r][2*SAMPLE_BITS-1:SAMPLE_BITS]),
         .above_pair     (above_q[r]),
         .above_left_pair(above_left_q[r]),
         .pair_index     (lane_pair_index[r]),
@@ -672,7 +710,15 @@ module bdn_decompressor
   logic entry_done_slot;
   logic output_busy;
 
-  bdn_decompressor_output u_output (
+  bdn_decompressor_output #(
+      .COLS        (COLS),
+      .ROWS        (ROWS),
+      .SAMPLE_BITS (SAMPLE_BITS),
+      .DEPTH_NARROW(DEPTH_NARROW),
+      .DEPTH_WIDE  (DEPTH_WIDE),
+      .BEAT_NARROW (BEAT_NARROW),
+      .BEAT_WIDE   (BEAT_WIDE)
+  ) u_output (
       .clk              (clk),
       .rst_n            (rst_n),
       .depth10          (depth10),
@@ -739,7 +785,7 @@ module bdn_decompressor
           end
         end
 
-        for (int r = 0; r < TILE_ROWS; r++) begin
+        for (int r = 0; r < ROWS; r++) begin
           if (slot_clear[s]) slot_parsed_q[s][r] <= 1'b0;
           else if (row_done[r] && done_slot_q[r] == 1'(s)) slot_parsed_q[s][r] <= 1'b1;
         end

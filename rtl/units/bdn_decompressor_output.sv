@@ -5,49 +5,65 @@
 
 module bdn_decompressor_output
   import bdn_pkg::*;
-(
-    input  logic                                                              clk,
-    input  logic                                                              rst_n,
-    input  logic                                                              depth10,
-    input  logic                                                              conceal_slverr,
-    input  logic       [          2:0][           SAMPLE_W-1:0]               conceal_value,
-    input  logic       [          1:0]                                        slot_checked,
-    input  logic       [          1:0]                                        slot_fault,
-    input  logic       [          1:0]                                        slot_status_gen,
-    input  logic       [TILE_ROWS-1:0]                                        lane_write,
-    input  logic       [TILE_ROWS-1:0]                                        lane_slot,
-    input  logic       [TILE_ROWS-1:0][$clog2(TILE_COLS/2)-1:0]               lane_pair_index,
-    input  logic       [TILE_ROWS-1:0][                    1:0][SAMPLE_W-1:0] lane_pair,
-    input  logic                                                              entry_valid,
-    input  logic                                                              entry_decode,
-    input  logic                                                              entry_slot,
-    input  logic                                                              entry_chroma,
-    input  logic                                                              entry_slverr,
-    input  logic                                                              entry_gen,
-    output logic                                                              entry_ready,
-    output logic                                                              entry_done,
-    output logic                                                              entry_done_decode,
-    output logic                                                              entry_done_slot,
-    output logic                                                              busy,
-    output logic                                                              dcp_apt_valid,
-    output read_beat_t                                                        dcp_apt_beat,
-    input  logic                                                              apt_dcp_ready
+#(
+    parameter int unsigned COLS = TILE_COLS,
+    parameter int unsigned ROWS = TILE_ROWS,
+    parameter int unsigned SAMPLE_BITS = SAMPLE_W,
+    parameter int unsigned DEPTH_NARROW = 8,
+    parameter int unsigned DEPTH_WIDE = 10,
+    parameter int unsigned BEAT_NARROW = BEAT_SAMPLES,
+    parameter int unsigned BEAT_WIDE = BEAT_SAMPLES / 2
+) (
+    input  logic                                                       clk,
+    input  logic                                                       rst_n,
+    input  logic                                                       depth10,
+    input  logic                                                       conceal_slverr,
+    input  logic       [     2:0][      SAMPLE_W-1:0]                  conceal_value,
+    input  logic       [     1:0]                                      slot_checked,
+    input  logic       [     1:0]                                      slot_fault,
+    input  logic       [     1:0]                                      slot_status_gen,
+    input  logic       [ROWS-1:0]                                      lane_write,
+    input  logic       [ROWS-1:0]                                      lane_slot,
+    input  logic       [ROWS-1:0][$clog2(COLS/2)-1:0]                  lane_pair_index,
+    input  logic       [ROWS-1:0][               1:0][SAMPLE_BITS-1:0] lane_pair,
+    input  logic                                                       entry_valid,
+    input  logic                                                       entry_decode,
+    input  logic                                                       entry_slot,
+    input  logic                                                       entry_chroma,
+    input  logic                                                       entry_slverr,
+    input  logic                                                       entry_gen,
+    output logic                                                       entry_ready,
+    output logic                                                       entry_done,
+    output logic                                                       entry_done_decode,
+    output logic                                                       entry_done_slot,
+    output logic                                                       busy,
+    output logic                                                       dcp_apt_valid,
+    output read_beat_t                                                 dcp_apt_beat,
+    input  logic                                                       apt_dcp_ready
 );
 
   localparam int unsigned SLOTS = 2;
   localparam int unsigned ENTRIES = 4;
-  localparam int unsigned PAIR_W = $clog2(TILE_COLS / 2);
+  localparam int unsigned PAIR_W = $clog2(COLS / 2);
   localparam int unsigned DONE_W = PAIR_W + 1;
   localparam int unsigned ENTRY_W = 5;
-  localparam int unsigned BEAT_W = $clog2(TILE_SAMPLES / 8);
+  localparam int unsigned ROW_INDEX_W = $clog2(ROWS);
+  localparam int unsigned COLUMN_W = $clog2(COLS);
+  localparam int unsigned BEATS_NARROW = ROWS * COLS / BEAT_NARROW;
+  localparam int unsigned BEATS_WIDE = ROWS * COLS / BEAT_WIDE;
+  localparam int unsigned ROW_BEATS_NARROW = COLS / BEAT_NARROW;
+  localparam int unsigned ROW_BEATS_WIDE = COLS / BEAT_WIDE;
+  localparam int unsigned BEAT_W = $clog2(BEATS_WIDE);
+  localparam logic [SAMPLE_BITS-1:0] MASK_NARROW = SAMPLE_BITS'((1 << DEPTH_NARROW) - 1);
+  localparam logic [SAMPLE_BITS-1:0] MASK_WIDE = SAMPLE_BITS'((1 << DEPTH_WIDE) - 1);
 
   // Sample buffer and row progress
-  logic [SLOTS-1:0][TILE_ROWS-1:0][TILE_COLS-1:0][SAMPLE_W-1:0] sample_q;
-  logic [SLOTS-1:0][TILE_ROWS-1:0][DONE_W-1:0] pairs_done_q;
+  logic [SLOTS-1:0][ROWS-1:0][COLS-1:0][SAMPLE_BITS-1:0] sample_q;
+  logic [SLOTS-1:0][ROWS-1:0][DONE_W-1:0] pairs_done_q;
   logic [SLOTS-1:0] recon_gen_q;
 
   always_ff @(posedge clk) begin
-    for (int r = 0; r < TILE_ROWS; r++) begin
+    for (int r = 0; r < ROWS; r++) begin
       if (lane_write[r]) begin
         sample_q[lane_slot[r]][r][2*lane_pair_index[r]]   <= lane_pair[r][0];
         sample_q[lane_slot[r]][r][2*lane_pair_index[r]+1] <= lane_pair[r][1];
@@ -64,7 +80,7 @@ module bdn_decompressor_output
         if (lane_write[0] && lane_slot[0] == 1'(s) && lane_pair_index[0] == '0) begin
           recon_gen_q[s] <= !recon_gen_q[s];
         end
-        for (int r = 0; r < TILE_ROWS; r++) begin
+        for (int r = 0; r < ROWS; r++) begin
           if (lane_write[0] && lane_slot[0] == 1'(s) && lane_pair_index[0] == '0) begin
             pairs_done_q[s][r] <= (r == 0) ? DONE_W'(1) : '0;
           end else if (lane_write[r] && lane_slot[r] == 1'(s)) begin
@@ -113,7 +129,8 @@ module bdn_decompressor_output
 
   // Beat selection
   logic [BEAT_W-1:0] beat_q;
-  logic [1:0] beat_row;
+  logic [ROW_INDEX_W-1:0] beat_row;
+  logic [COLUMN_W-1:0] beat_column;
   logic [DONE_W-1:0] beat_need;
   logic last_beat;
   logic concealed;
@@ -123,15 +140,18 @@ module bdn_decompressor_output
   logic out_load;
   read_beat_t beat;
 
+  // Beat sizes and beats per row are powers of two
   always_comb begin
     if (depth10) begin
-      beat_row  = beat_q[3:2];
-      beat_need = DONE_W'({beat_q[1:0], 2'b00}) + DONE_W'(4);
-      last_beat = (beat_q == BEAT_W'(TILE_SAMPLES / 8 - 1));
+      beat_row = ROW_INDEX_W'(beat_q >> $clog2(ROW_BEATS_WIDE));
+      beat_column = COLUMN_W'(beat_q & BEAT_W'(ROW_BEATS_WIDE - 1)) << $clog2(BEAT_WIDE);
+      beat_need = DONE_W'(beat_column >> 1) + DONE_W'(BEAT_WIDE / 2);
+      last_beat = (beat_q == BEAT_W'(BEATS_WIDE - 1));
     end else begin
-      beat_row  = beat_q[2:1];
-      beat_need = beat_q[0] ? DONE_W'(16) : DONE_W'(8);
-      last_beat = (beat_q == BEAT_W'(TILE_SAMPLES / BEAT_SAMPLES - 1));
+      beat_row = ROW_INDEX_W'(beat_q >> $clog2(ROW_BEATS_NARROW));
+      beat_column = COLUMN_W'(beat_q & BEAT_W'(ROW_BEATS_NARROW - 1)) << $clog2(BEAT_NARROW);
+      beat_need = DONE_W'(beat_column >> 1) + DONE_W'(BEAT_NARROW / 2);
+      last_beat = (beat_q == BEAT_W'(BEATS_NARROW - 1));
     end
   end
 
@@ -142,20 +162,18 @@ module bdn_decompressor_output
   assign head_pop = out_load && last_beat;
 
   always_comb begin
-    logic [SAMPLE_W-1:0] mask;
-    mask = depth_mask(depth10);
+    logic [SAMPLE_BITS-1:0] mask;
+    mask = depth10 ? MASK_WIDE : MASK_NARROW;
     beat = '0;
     beat.last = last_beat;
     beat.slverr = head_slverr || (concealed && conceal_slverr);
-    for (int i = 0; i < BEAT_SAMPLES; i++) begin
-      if (!depth10 || i < BEAT_SAMPLES / 2) begin
+    for (int i = 0; i < BEAT_NARROW; i++) begin
+      if (!depth10 || i < BEAT_WIDE) begin
         if (concealed) begin
-          if (!head_chroma) beat.samples[i] = conceal_value[0] & mask;
-          else beat.samples[i] = conceal_value[1+(i%2)] & mask;
-        end else if (depth10) begin
-          beat.samples[i] = sample_q[head_slot][beat_row][{beat_q[1:0], 3'(i)}];
+          if (!head_chroma) beat.samples[i] = SAMPLE_W'(SAMPLE_BITS'(conceal_value[0]) & mask);
+          else beat.samples[i] = SAMPLE_W'(SAMPLE_BITS'(conceal_value[1+(i%2)]) & mask);
         end else begin
-          beat.samples[i] = sample_q[head_slot][beat_row][{beat_q[0], 4'(i)}];
+          beat.samples[i] = SAMPLE_W'(sample_q[head_slot][beat_row][beat_column+COLUMN_W'(i)]);
         end
       end
     end

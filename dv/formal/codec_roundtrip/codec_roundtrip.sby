@@ -4,6 +4,10 @@ stall
 raw
 constant
 cover
+units
+units_hold
+units_two
+units_cover
 
 [options]
 bmc: mode bmc
@@ -16,6 +20,14 @@ constant: mode bmc
 constant: depth 26
 cover: mode cover
 cover: depth 30
+units: mode bmc
+units: depth 40
+units_hold: mode bmc
+units_hold: depth 64
+units_two: mode bmc
+units_two: depth 70
+units_cover: mode cover
+units_cover: depth 60
 
 [engines]
 bmc: smtbmc bitwuzla
@@ -23,6 +35,10 @@ stall: smtbmc bitwuzla
 raw: smtbmc bitwuzla
 constant: smtbmc bitwuzla
 cover: smtbmc yices
+units: smtbmc bitwuzla
+units_hold: smtbmc bitwuzla
+units_two: smtbmc bitwuzla
+units_cover: smtbmc yices
 
 [script]
 bmc: read_slang --top bdn_codec_roundtrip_formal bdn_pkg.sv bdn_ram_1r1w.sv bdn_fifo.sv bdn_compressor_lane.sv bdn_decompressor_parser.sv bdn_decompressor_lane.sv bdn_codec_roundtrip_formal.sv
@@ -30,7 +46,19 @@ cover: read_slang --top bdn_codec_roundtrip_formal -G STALLS=6 -G RESIDUAL_DEPTH
 stall: read_slang --top bdn_codec_roundtrip_formal -G STALLS=2 -G RESIDUAL_DEPTH=2 bdn_pkg.sv bdn_ram_1r1w.sv bdn_fifo.sv bdn_compressor_lane.sv bdn_decompressor_parser.sv bdn_decompressor_lane.sv bdn_codec_roundtrip_formal.sv
 raw: read_slang --top bdn_codec_roundtrip_formal -G RECORD_MODE=2 bdn_pkg.sv bdn_ram_1r1w.sv bdn_fifo.sv bdn_compressor_lane.sv bdn_decompressor_parser.sv bdn_decompressor_lane.sv bdn_codec_roundtrip_formal.sv
 constant: read_slang --top bdn_codec_roundtrip_formal -G RECORD_MODE=3 bdn_pkg.sv bdn_ram_1r1w.sv bdn_fifo.sv bdn_compressor_lane.sv bdn_decompressor_parser.sv bdn_decompressor_lane.sv bdn_codec_roundtrip_formal.sv
-prep -top bdn_codec_roundtrip_formal
+units: read_slang --top bdn_codec_units_formal -G FINISH_BY=38 bdn_pkg.sv bdn_ram_1r1w.sv bdn_fifo.sv bdn_compressor_lane.sv bdn_compressor_assembler.sv bdn_compressor.sv bdn_decompressor_parser.sv bdn_decompressor_lane.sv bdn_decompressor_output.sv bdn_decompressor.sv bdn_codec_units_formal.sv
+units_hold: read_slang --top bdn_codec_units_formal -G HOLDS=4 bdn_pkg.sv bdn_ram_1r1w.sv bdn_fifo.sv bdn_compressor_lane.sv bdn_compressor_assembler.sv bdn_compressor.sv bdn_decompressor_parser.sv bdn_decompressor_lane.sv bdn_decompressor_output.sv bdn_decompressor.sv bdn_codec_units_formal.sv
+units_two: read_slang --top bdn_codec_units_formal -G TILES=2 bdn_pkg.sv bdn_ram_1r1w.sv bdn_fifo.sv bdn_compressor_lane.sv bdn_compressor_assembler.sv bdn_compressor.sv bdn_decompressor_parser.sv bdn_decompressor_lane.sv bdn_decompressor_output.sv bdn_decompressor.sv bdn_codec_units_formal.sv
+units_cover: read_slang --top bdn_codec_units_formal bdn_pkg.sv bdn_ram_1r1w.sv bdn_fifo.sv bdn_compressor_lane.sv bdn_compressor_assembler.sv bdn_compressor.sv bdn_decompressor_parser.sv bdn_decompressor_lane.sv bdn_decompressor_output.sv bdn_decompressor.sv bdn_codec_units_formal.sv
+bmc: prep -top bdn_codec_roundtrip_formal
+stall: prep -top bdn_codec_roundtrip_formal
+raw: prep -top bdn_codec_roundtrip_formal
+constant: prep -top bdn_codec_roundtrip_formal
+cover: prep -top bdn_codec_roundtrip_formal
+units: prep -top bdn_codec_units_formal
+units_hold: prep -top bdn_codec_units_formal
+units_two: prep -top bdn_codec_units_formal
+units_cover: prep -top bdn_codec_units_formal
 
 [files]
 rtl/bdn_pkg.sv
@@ -39,4 +67,9 @@ rtl/lib/bdn_fifo.sv
 rtl/units/bdn_compressor_lane.sv
 rtl/units/bdn_decompressor_parser.sv
 rtl/units/bdn_decompressor_lane.sv
+rtl/units/bdn_compressor_assembler.sv
+rtl/units/bdn_compressor.sv
+rtl/units/bdn_decompressor_output.sv
+rtl/units/bdn_decompressor.sv
 dv/formal/codec_roundtrip/bdn_codec_roundtrip_formal.sv
+dv/formal/codec_roundtrip/bdn_codec_units_formal.sv
