@@ -14,7 +14,9 @@ export TMPDIR=/tmp
 # first N cycles after reset only, and a cover task passes when every cover
 # statement of its harness is reached. The round trip's bmc-26 takes in the
 # whole of its one tile, which is decoded by cycle 19, and bmc-28 the same
-# tile with up to two stall cycles.
+# tile with up to two stall cycles. The units' round trip (units) decodes its
+# tile by cycle 42, by cycle 46 with four hold cycles (units_hold), and the
+# second of two tiles by cycle 52 (units_two).
 proofs=(
   "ring_alloc luma full 1800"
   "ring_alloc chroma full 1500"
@@ -30,6 +32,9 @@ proofs=(
   "codec_roundtrip raw bmc-26"
   "codec_roundtrip constant bmc-26"
   "codec_roundtrip cover cover"
+  "codec_roundtrip units bmc-43 3600"
+  "codec_roundtrip units_hold bmc-47 3600"
+  "codec_roundtrip units_two bmc-53 3600"
   "decompressor_bound free full"
   "decompressor_bound held bmc-20"
   "decompressor_bound cover cover"

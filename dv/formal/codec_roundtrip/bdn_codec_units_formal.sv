@@ -24,7 +24,7 @@ module bdn_codec_units_formal
     parameter int unsigned BEAT_WIDE = 2,
     parameter int unsigned TILES = 1,
     parameter int unsigned HOLDS = 0,
-    parameter int unsigned FINISH_BY = 60
+    parameter int unsigned FINISH_BY = 42
 ) (
     input logic                                                clk,
     input logic      [TILES-1:0][ROWS-1:0][COLS-1:0][BITS-1:0] tile_in,
@@ -454,6 +454,109 @@ module bdn_codec_units_formal
         endcase
       end
       record_end[t] = offset;
+    end
+  end
+
+  // Record slots of the decompressor. With two tiles at most, tile t goes to
+  // slot t, which no later tile reuses.
+  logic [TILES-1:0] loaded_q = '0;
+  logic [ROWS-1:0][TILES-1:0][COLS-1:0] written_q = '0;
+
+  always_ff @(posedge clk) begin
+    if (rst_n && load_valid && u_dcp.load_active_q) loaded_q[load_tile_q] <= 1'b1;
+  end
+
+  for (genvar r = 0; r < ROWS; r++) begin : g_written
+    always_ff @(posedge clk) begin
+      if (rst_n && u_dcp.residual_pop[r] && g_trace[r].pop_tile < TILE_W'(TILES)) begin
+        written_q[r][g_trace[r].pop_tile][2*u_dcp.lane_pair_index[r]]   <= 1'b1;
+        written_q[r][g_trace[r].pop_tile][2*u_dcp.lane_pair_index[r]+1] <= 1'b1;
+      end
+    end
+  end
+
+  // Record words as the assembler writes them, and the CRC it computes
+  logic [TILE_W-1:0] build_tile_q = '0;
+  logic [TILES-1:0][RECORD_WORDS-1:0][WORD_W-1:0] build_word_q;
+  logic [TILES-1:0][CRC_W-1:0] build_crc_q;
+  logic [TILES-1:0][CRC_W-1:0] build_crc;
+
+  always_ff @(posedge clk) begin
+    if (rst_n && u_cmp.u_assembler.write_valid_q && build_tile_q < TILE_W'(TILES)) begin
+      build_word_q[build_tile_q][u_cmp.u_assembler.write_index_q[0]] <=
+          u_cmp.u_assembler.write_word_q;
+      if (u_cmp.u_assembler.build_done) begin
+        build_crc_q[build_tile_q] <= u_cmp.u_assembler.done_desc.crc;
+        build_tile_q <= build_tile_q + 1'b1;
+      end
+    end
+  end
+
+  for (genvar t = 0; t < TILES; t++) begin : g_build_crc
+    assign build_crc[t] = crc_word_parallel(
+        crc_word_parallel(crc_seed(pos_q[t], tag_q), build_word_q[t][0]), build_word_q[t][1]
+    );
+  end
+
+  always_comb begin
+    if (rst_n && u_cmp.u_assembler.write_valid_q && build_tile_q < TILE_W'(TILES)) begin
+      assert (u_cmp.u_assembler.write_index_q < WORD_INDEX_W'(RECORD_WORDS));
+      if (u_cmp.u_assembler.build_done) begin
+        assert (u_cmp.u_assembler.write_index_q == WORD_INDEX_W'(1));
+        assert (u_cmp.u_assembler.done_desc.crc == crc_word_parallel(
+            crc_word_parallel(
+                crc_seed(pos_q[build_tile_q], tag_q), build_word_q[build_tile_q][0]
+            ),
+            u_cmp.u_assembler.write_word_q
+        ));
+      end
+    end
+    for (int t = 0; t < TILES; t++) begin
+      if (rst_n && build_tile_q > TILE_W'(t)) assert (build_crc_q[t] == build_crc[t]);
+    end
+    if (rst_n && cmp_valid && out_tile_q < TILE_W'(TILES)) begin
+      if (out_word_q) begin
+        assert (cmp_word.data == build_word_q[out_tile_q][1]);
+      end else begin
+        assert (cmp_word.data[WORD_W-1:PREFIX_W] == build_word_q[out_tile_q][0][WORD_W-1:PREFIX_W]);
+        assert (cmp_word.data[PREFIX_W-CRC_W-1:0]
+                == build_word_q[out_tile_q][0][PREFIX_W-CRC_W-1:0]);
+        assert (cmp_word.data[PREFIX_W-1-:CRC_W] == build_crc_q[out_tile_q]);
+      end
+    end
+  end
+
+  // CRC of each record as the format gives it, the CRC field read as zero
+  logic [TILES-1:0][CRC_W-1:0] record_crc;
+
+  for (genvar t = 0; t < TILES; t++) begin : g_crc
+    logic [WORD_W-1:0] first_word;
+
+    always_comb begin
+      first_word = record_q[t][0];
+      first_word[PREFIX_W-1-:CRC_W] = '0;
+      record_crc[t] = crc_word_parallel(crc_word_parallel(crc_seed(pos_q[t], tag_q), first_word),
+                                        record_q[t][1]);
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      for (int t = 0; t < TILES; t++) begin
+        if (record_done_q[t]) assert (record_q[t][0][PREFIX_W-1-:CRC_W] == record_crc[t]);
+        if (loaded_q[t] && t < 2) begin
+          assert (u_dcp.record_q[t%2][0] == record_q[t][0]);
+          assert (u_dcp.record_q[t%2][1] == record_q[t][1]);
+          assert (u_dcp.slot_pos_q[t%2] == pos_q[t]);
+        end
+        for (int r = 0; r < ROWS; r++) begin
+          for (int c = 0; c < COLS; c++) begin
+            if (written_q[r][t][c] && t < 2) begin
+              assert (u_dcp.u_output.sample_q[t%2][r][c] == tile_q[t][r][c]);
+            end
+          end
+        end
+      end
     end
   end
 

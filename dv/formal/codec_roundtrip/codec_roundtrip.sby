@@ -21,11 +21,11 @@ constant: depth 26
 cover: mode cover
 cover: depth 30
 units: mode bmc
-units: depth 40
+units: depth 43
 units_hold: mode bmc
-units_hold: depth 64
+units_hold: depth 47
 units_two: mode bmc
-units_two: depth 70
+units_two: depth 53
 units_cover: mode cover
 units_cover: depth 60
 
@@ -46,9 +46,9 @@ cover: read_slang --top bdn_codec_roundtrip_formal -G STALLS=6 -G RESIDUAL_DEPTH
 stall: read_slang --top bdn_codec_roundtrip_formal -G STALLS=2 -G RESIDUAL_DEPTH=2 bdn_pkg.sv bdn_ram_1r1w.sv bdn_fifo.sv bdn_compressor_lane.sv bdn_decompressor_parser.sv bdn_decompressor_lane.sv bdn_codec_roundtrip_formal.sv
 raw: read_slang --top bdn_codec_roundtrip_formal -G RECORD_MODE=2 bdn_pkg.sv bdn_ram_1r1w.sv bdn_fifo.sv bdn_compressor_lane.sv bdn_decompressor_parser.sv bdn_decompressor_lane.sv bdn_codec_roundtrip_formal.sv
 constant: read_slang --top bdn_codec_roundtrip_formal -G RECORD_MODE=3 bdn_pkg.sv bdn_ram_1r1w.sv bdn_fifo.sv bdn_compressor_lane.sv bdn_decompressor_parser.sv bdn_decompressor_lane.sv bdn_codec_roundtrip_formal.sv
-units: read_slang --top bdn_codec_units_formal -G FINISH_BY=38 bdn_pkg.sv bdn_ram_1r1w.sv bdn_fifo.sv bdn_compressor_lane.sv bdn_compressor_assembler.sv bdn_compressor.sv bdn_decompressor_parser.sv bdn_decompressor_lane.sv bdn_decompressor_output.sv bdn_decompressor.sv bdn_codec_units_formal.sv
+units: read_slang --top bdn_codec_units_formal bdn_pkg.sv bdn_ram_1r1w.sv bdn_fifo.sv bdn_compressor_lane.sv bdn_compressor_assembler.sv bdn_compressor.sv bdn_decompressor_parser.sv bdn_decompressor_lane.sv bdn_decompressor_output.sv bdn_decompressor.sv bdn_codec_units_formal.sv
 units_hold: read_slang --top bdn_codec_units_formal -G HOLDS=4 bdn_pkg.sv bdn_ram_1r1w.sv bdn_fifo.sv bdn_compressor_lane.sv bdn_compressor_assembler.sv bdn_compressor.sv bdn_decompressor_parser.sv bdn_decompressor_lane.sv bdn_decompressor_output.sv bdn_decompressor.sv bdn_codec_units_formal.sv
-units_two: read_slang --top bdn_codec_units_formal -G TILES=2 bdn_pkg.sv bdn_ram_1r1w.sv bdn_fifo.sv bdn_compressor_lane.sv bdn_compressor_assembler.sv bdn_compressor.sv bdn_decompressor_parser.sv bdn_decompressor_lane.sv bdn_decompressor_output.sv bdn_decompressor.sv bdn_codec_units_formal.sv
+units_two: read_slang --top bdn_codec_units_formal -G TILES=2 -G FINISH_BY=52 bdn_pkg.sv bdn_ram_1r1w.sv bdn_fifo.sv bdn_compressor_lane.sv bdn_compressor_assembler.sv bdn_compressor.sv bdn_decompressor_parser.sv bdn_decompressor_lane.sv bdn_decompressor_output.sv bdn_decompressor.sv bdn_codec_units_formal.sv
 units_cover: read_slang --top bdn_codec_units_formal bdn_pkg.sv bdn_ram_1r1w.sv bdn_fifo.sv bdn_compressor_lane.sv bdn_compressor_assembler.sv bdn_compressor.sv bdn_decompressor_parser.sv bdn_decompressor_lane.sv bdn_decompressor_output.sv bdn_decompressor.sv bdn_codec_units_formal.sv
 bmc: prep -top bdn_codec_roundtrip_formal
 stall: prep -top bdn_codec_roundtrip_formal
