@@ -166,10 +166,8 @@ Cases planned and not yet built
 
 The following cases have a rule in the documents but no test or proof yet:
 
-* The round trip proof through the record assembler and the record load
-  (mode choice, prefix, CRC, raw and constant records as the assembler builds
-  them), which needs both parameterized in tile size, and the same proof for
-  tiles back to back and with more than two stall cycles.
+* The round trip through the whole compressor and decompressor with more
+  than two tiles, and an unbounded proof of it.
 * A full proof of the decompressor's tile time with record load and output
   holds, and at the 32x4 tile size.
 
@@ -203,10 +201,77 @@ its pair codes, the record holds the codes back to back, each parser stands on
 the start of each code with the lane's ``k``, each residual out of a parser is
 the compressor's residual, and each reconstructed pair is the input pair.
 
-The same two properties run in every unit run as concurrent assertions. The
+The compressor and the decompressor take the same parameters, together with
+the tile's rows, the samples of an input transfer and the samples of an output
+beat at each depth, and again the defaults give the block. Their defaults are
+checked against the units as they stood before the parameters were added with
+Yosys's equivalence passes (``dv/formal/codec_roundtrip/equiv.sh``, which
+takes the earlier revision as its argument). A record of the small tile keeps the block's layout: a 64-bit
+prefix with the CRC in bits 63 to 48 and a length field per row, 128-bit words
+and 256-bit sectors, so every record of a 4x2 tile is one sector long.
+
+The harness ``bdn_codec_units_formal`` in the same folder runs symbolic tiles
+through ``bdn_compressor`` and ``bdn_decompressor`` built at 4x2, with the
+depths and Rice constants of the table above. The harness plays the aperture,
+the write engine, the fetch engine and the ring or the miss buffer, chosen per
+tile. It keeps each record and header that the compressor writes, dispatches
+the tile with that header once its record is written, and loads the record
+words as one quad. The tile's position in the frame, the frame tag and the
+depth are symbolic as well. The record's mode is the compressor's own choice,
+so compressed, raw and constant records all occur, and so does the raw
+fallback when the coded size reaches the raw size.
+
+==========================  ====================================
+Harness parameter           Proof value
+==========================  ====================================
+Samples per input transfer  2
+Samples per output beat     4 at 3 bits, 2 at 4 bits
+Lane buffer                 Two 128-bit words per tile
+Record word, parser window  128, 64 bits
+==========================  ====================================
+
+It asserts that every output beat carries the input samples in raster order,
+that the header is valid (even parity, reserved bits zero, the job's tag, a
+mode that is not invalid and one sector), and that the decompressor raises no
+fault record, no ring mark and no verify request. Every tile must also be
+decoded by a given cycle.
+
+==============  ===================================  =====  ==========
+Task            Tiles and holds                      Depth  Decoded by
+==============  ===================================  =====  ==========
+``units``       One tile from reset                  43     cycle 42
+``units_hold``  One tile, up to 4 cycles of holds    47     cycle 46
+``units_two``   Two tiles back to back               53     cycle 52
+==============  ===================================  =====  ==========
+
+The cycle in the last column is the latest at which the harness accepts the
+last beat of the last tile, and it was found by simulating the harness with
+random tiles. A depth one step past it takes in the whole encode and decode.
+In ``units_hold`` the input, the write engine's ready, the record load and the
+output ready may each pause at will, 4 cycles at most in all. In
+``units_two`` the second tile enters the compressor right behind the first,
+so it is in the lanes while the first is in the assembler, and its record is
+dispatched while the first tile's beats are still leaving.
+
+Besides the steps of the lanes' proof, this harness asserts that each lane
+buffer word and the assembler's two record words hold the codes back to back,
+that the assembler's CRC register starts from the tile's seed and takes the
+words in turn, that the words leaving the compressor are the words the
+assembler wrote with the CRC in bits 63 to 48, that the decompressor's record
+slots hold those words, and that its output buffer holds the reconstructed
+samples.
+
+The same properties run in every unit run as concurrent assertions. The
 compressor's checker decodes every record from the rules of
 ``doc/format.rst``, with a decoder of its own, and compares the result with
-the tile that went in (``assert_round_trip``). The decompressor's checker
+the tile that went in (``assert_round_trip``). It also makes the
+decompressor's record checks on every record from the format rules: the
+prefix against the header, the CRC over the sectors with the CRC field read as
+zero, and zeros from the record's end to its last sector's end
+(``assert_record_checks``). The decompressor's checker redoes the prefix and
+CRC checks on each record as it is loaded, and fails when a CRC fault or a
+verify request is raised for a record that passes them
+(``assert_crc_fault_cause``, ``assert_verify_cause``). The decompressor's checker
 times one tile at a time from the take of its row 0, or from the last cycle in
 which a record load or the output held the unit, to the last pair of its last
 row, and fails past 40 cycles.

@@ -42,6 +42,7 @@ for top in "${units[@]}"; do
     echo "design -copy-from gate -as gate gate"
     echo "equiv_make gold gate equiv"
     echo "hierarchy -top equiv"
+    echo "equiv_struct"
     echo "equiv_simple -seq 2"
     echo "equiv_induct"
     echo "equiv_status -assert"
