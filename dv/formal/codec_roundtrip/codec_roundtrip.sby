@@ -35,9 +35,9 @@ stall: smtbmc bitwuzla
 raw: smtbmc bitwuzla
 constant: smtbmc bitwuzla
 cover: smtbmc yices
-units: smtbmc bitwuzla
-units_hold: smtbmc bitwuzla
-units_two: smtbmc bitwuzla
+units: abc bmc3
+units_hold: abc bmc3
+units_two: abc bmc3
 units_cover: smtbmc yices
 
 [script]
@@ -56,8 +56,23 @@ raw: prep -top bdn_codec_roundtrip_formal
 constant: prep -top bdn_codec_roundtrip_formal
 cover: prep -top bdn_codec_roundtrip_formal
 units: prep -top bdn_codec_units_formal
+units: flatten
+units: opt -full
+units: techmap
+units: opt -fast
+units: setundef -anyseq
 units_hold: prep -top bdn_codec_units_formal
+units_hold: flatten
+units_hold: opt -full
+units_hold: techmap
+units_hold: opt -fast
+units_hold: setundef -anyseq
 units_two: prep -top bdn_codec_units_formal
+units_two: flatten
+units_two: opt -full
+units_two: techmap
+units_two: opt -fast
+units_two: setundef -anyseq
 units_cover: prep -top bdn_codec_units_formal
 
 [files]
