@@ -253,6 +253,11 @@ output ready may each pause at will, 4 cycles at most in all. In
 so it is in the lanes while the first is in the assembler, and its record is
 dispatched while the first tile's beats are still leaving.
 
+These tasks run on ``abc bmc3``, which went much further in the same time
+than ``smtbmc`` with Bitwuzla. The netlist is lowered to gates first and every
+undefined bit left in it (an out-of-range read, for example) is made a free
+input, so the proof also holds for any value those bits take.
+
 Besides the steps of the lanes' proof, this harness asserts that each lane
 buffer word and the assembler's two record words hold the codes back to back,
 that the assembler's CRC register starts from the tile's seed and takes the
