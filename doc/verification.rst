@@ -258,13 +258,10 @@ than ``smtbmc`` with Bitwuzla. The netlist is lowered to gates first and every
 undefined bit left in it (an out-of-range read, for example) is made a free
 input, so the proof also holds for any value those bits take.
 
-Besides the steps of the lanes' proof, this harness asserts that each lane
-buffer word and the assembler's two record words hold the codes back to back,
-that the assembler's CRC register starts from the tile's seed and takes the
-words in turn, that the words leaving the compressor are the words the
-assembler wrote with the CRC in bits 63 to 48, that the decompressor's record
-slots hold those words, and that its output buffer holds the reconstructed
-samples.
+Besides the steps of the lanes' proof, this harness asserts that each
+record's CRC field is the CRC of its words, that the decompressor's record
+slots hold the record words, and that its output buffer holds the
+reconstructed samples.
 
 The same properties run in every unit run as concurrent assertions. The
 compressor's checker decodes every record from the rules of

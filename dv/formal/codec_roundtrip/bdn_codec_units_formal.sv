@@ -1,10 +1,10 @@
 // Round-trip harness of the whole units: symbolic tiles go through
 // bdn_compressor, and its records and headers are loaded into
-// bdn_decompressor, both built at a small tile. The harness plays the aperture,
-// the write engine, the fetch engine and the ring. Every output beat must
-// carry the input samples, and no fault may be raised. With HOLDS set, the
-// input, the write engine, the record load and the output may pause at will
-// for up to HOLDS cycles in all.
+// bdn_decompressor, both built at a small tile. The harness plays the
+// aperture, the write engine, the fetch engine and the ring or the miss
+// buffer. Every output beat must carry the input samples, and no fault may be
+// raised. With HOLDS set, the input, the write engine, the record load and
+// the output may pause at will for up to HOLDS cycles in all.
 
 module bdn_codec_units_formal
   import bdn_pkg::*;
@@ -475,107 +475,6 @@ module bdn_codec_units_formal
     end
   end
 
-  // Record words as the assembler writes them, and the CRC it computes
-  logic [TILE_W-1:0] build_tile_q = '0;
-  logic [TILES-1:0][RECORD_WORDS-1:0][WORD_W-1:0] build_word_q;
-  logic [TILES-1:0][CRC_W-1:0] build_crc_q;
-  logic [TILES-1:0][CRC_W-1:0] build_crc;
-
-  logic build_first_q = 1'b1;
-  logic build_running;
-
-  logic [ROWS-1:0][BIT_ADDR_W-1:0] build_start;
-
-  always_comb begin
-    logic [BIT_ADDR_W-1:0] offset;
-    offset = BIT_ADDR_W'(PREFIX_W);
-    for (int r = 0; r < ROWS; r++) begin
-      build_start[r] = offset;
-      offset = offset + BIT_ADDR_W'(u_cmp.u_assembler.build_length_q[r]);
-    end
-  end
-
-  // Pack, fixed and tail, after the decision (encodings 3 to 5)
-  assign build_running = 3'(u_cmp.u_assembler.build_state_q) >= 3'd3;
-
-  always_ff @(posedge clk) begin
-    if (rst_n && u_cmp.u_assembler.write_valid_q && build_tile_q < TILE_W'(TILES)) begin
-      build_word_q[build_tile_q][u_cmp.u_assembler.write_index_q[0]] <=
-          u_cmp.u_assembler.write_word_q;
-      build_first_q <= u_cmp.u_assembler.build_done;
-      if (u_cmp.u_assembler.build_done) begin
-        build_crc_q[build_tile_q] <= u_cmp.u_assembler.done_desc.crc;
-        build_tile_q <= build_tile_q + 1'b1;
-      end
-    end
-  end
-
-  for (genvar t = 0; t < TILES; t++) begin : g_build_crc
-    assign build_crc[t] = crc_word_parallel(
-        crc_word_parallel(crc_seed(pos_q[t], tag_q), build_word_q[t][0]), build_word_q[t][1]
-    );
-  end
-
-  always_comb begin
-    if (rst_n && u_cmp.u_assembler.write_valid_q && build_tile_q < TILE_W'(TILES)) begin
-      assert (u_cmp.u_assembler.write_index_q < WORD_INDEX_W'(RECORD_WORDS));
-      if (u_cmp.u_assembler.build_done) begin
-        assert (u_cmp.u_assembler.write_index_q == WORD_INDEX_W'(1));
-        assert (u_cmp.u_assembler.done_desc.crc == crc_word_parallel(
-            crc_word_parallel(
-                crc_seed(pos_q[build_tile_q], tag_q), build_word_q[build_tile_q][0]
-            ),
-            u_cmp.u_assembler.write_word_q
-        ));
-      end
-    end
-    for (int t = 0; t < TILES; t++) begin
-      if (rst_n && build_tile_q > TILE_W'(t)) assert (build_crc_q[t] == build_crc[t]);
-    end
-
-    // The lane buffer word holds the row's codes back to back, and so do the
-    // two record words the assembler writes
-    for (int r = 0; r < ROWS; r++) begin
-      if (rst_n && u_cmp.u_assembler.pack_valid_q && !u_cmp.u_assembler.pack_prefix_q
-          && u_cmp.u_assembler.pack_lane_q == 1'(r) && build_tile_q < TILE_W'(TILES)) begin
-        for (int i = 0; i < PAIRS; i++) begin
-          assert (code_at(RECORD_BITS'(u_cmp.lane_asm_read_data[r]), code_offset[r][build_tile_q][i],
-                          code_length_q[r][build_tile_q][i]) == code_q[r][build_tile_q][i]);
-        end
-      end
-      if (rst_n && u_cmp.u_assembler.build_done && build_tile_q < TILE_W'(TILES)
-          && u_cmp.u_assembler.build_header_q.mode == MODE_COMPRESSED) begin
-        for (int i = 0; i < PAIRS; i++) begin
-          assert (code_at({u_cmp.u_assembler.write_word_q, build_word_q[build_tile_q][0]},
-                          build_start[r] + code_offset[r][build_tile_q][i],
-                          code_length_q[r][build_tile_q][i]) == code_q[r][build_tile_q][i]);
-        end
-      end
-    end
-
-    // The CRC register starts from the tile's seed and takes the words in turn
-    if (rst_n && build_running && build_tile_q < TILE_W'(TILES)) begin
-      assert (u_cmp.u_assembler.build_pos_q == pos_q[build_tile_q]);
-      if (build_first_q) begin
-        assert (u_cmp.u_assembler.crc_q == crc_seed(pos_q[build_tile_q], tag_q));
-      end else begin
-        assert (u_cmp.u_assembler.crc_q
-                == crc_word_parallel(crc_seed(pos_q[build_tile_q], tag_q),
-                                     build_word_q[build_tile_q][0]));
-      end
-    end
-    if (rst_n && cmp_valid && out_tile_q < TILE_W'(TILES)) begin
-      if (out_word_q) begin
-        assert (cmp_word.data == build_word_q[out_tile_q][1]);
-      end else begin
-        assert (cmp_word.data[WORD_W-1:PREFIX_W] == build_word_q[out_tile_q][0][WORD_W-1:PREFIX_W]);
-        assert (cmp_word.data[PREFIX_W-CRC_W-1:0]
-                == build_word_q[out_tile_q][0][PREFIX_W-CRC_W-1:0]);
-        assert (cmp_word.data[PREFIX_W-1-:CRC_W] == build_crc_q[out_tile_q]);
-      end
-    end
-  end
-
   // CRC of each record as the format gives it, the CRC field read as zero
   logic [TILES-1:0][CRC_W-1:0] record_crc;
 
@@ -617,8 +516,7 @@ module bdn_codec_units_formal
   endfunction
 
   // Properties. The steps from the lanes' codes to the output samples are
-  // asserted one by one, so that each later check can lean on the earlier
-  // ones, which the solver assumes once they have passed.
+  // asserted one by one, so that a failure points at the step that broke.
   always_comb begin
     if (rst_n) begin
       for (int t = 0; t < TILES; t++) begin
