@@ -206,9 +206,10 @@ the tile's rows, the samples of an input transfer and the samples of an output
 beat at each depth, and again the defaults give the block. Their defaults are
 checked against the units as they stood before the parameters were added with
 Yosys's equivalence passes (``dv/formal/codec_roundtrip/equiv.sh``, which
-takes the earlier revision as its argument). A record of the small tile keeps the block's layout: a 64-bit
-prefix with the CRC in bits 63 to 48 and a length field per row, 128-bit words
-and 256-bit sectors, so every record of a 4x2 tile is one sector long.
+takes the earlier revision as its argument). A record of the small tile keeps
+the block's layout: a 64-bit prefix with the CRC in bits 63 to 48 and a length
+field per row, 128-bit words and 256-bit sectors, so every record of a 4x2
+tile is one sector long.
 
 The harness ``bdn_codec_units_formal`` in the same folder runs symbolic tiles
 through ``bdn_compressor`` and ``bdn_decompressor`` built at 4x2, with the
@@ -216,8 +217,8 @@ depths and Rice constants of the table above. The harness plays the aperture,
 the write engine, the fetch engine and the ring or the miss buffer, chosen per
 tile. It keeps each record and header that the compressor writes, dispatches
 the tile with that header once its record is written, and loads the record
-words as one quad. The tile's position in the frame, the frame tag and the
-depth are symbolic as well. The record's mode is the compressor's own choice,
+words as one quad. The tile's position in the frame (and so its plane), the
+frame tag and the depth are symbolic as well. The record's mode is the compressor's own choice,
 so compressed, raw and constant records all occur, and so does the raw
 fallback when the coded size reaches the raw size.
 
@@ -273,7 +274,7 @@ zero, and zeros from the record's end to its last sector's end
 (``assert_record_checks``). The decompressor's checker redoes the prefix and
 CRC checks on each record as it is loaded, and fails when a CRC fault or a
 verify request is raised for a record that passes them
-(``assert_crc_fault_cause``, ``assert_verify_cause``). The decompressor's checker
-times one tile at a time from the take of its row 0, or from the last cycle in
+(``assert_crc_fault_cause``, ``assert_verify_cause``). It also times one tile
+at a time from the take of its row 0, or from the last cycle in
 which a record load or the output held the unit, to the last pair of its last
 row, and fails past 40 cycles.
