@@ -72,6 +72,11 @@ run rate_s12 +seed=12 +raster=1 +records=1024 +gap=80 +stall=0 +invalidate=0 \
 run reset_s13 +seed=13 +error=10 +drop=5 +timeout=150 +reset_at=230
 run reset_raster_s14 +seed=14 +raster=1 +records=512 +gap=0 +stall=0 +reset_at=100
 run abort_raster_s11 +seed=11 +raster=1 +records=512 +error=10 +drop=5 +late=5 +abort_at=300
+# The first write of a record is answered after four write timeouts, when
+# its entry holds the next record and that record's retry is outstanding.
+# The answer must not count for the retry, which is dropped.
+run held_reuse_s15 +seed=15 +raster=1 +records=2 +invalidate=0 +gap=0 +stall=0 +timeout=200 \
+  +spacing=600 +script=HODD +hold_periods=4
 
 # Header cache against vectors from the model's header checks
 sim=$build/obj_cache/tb_header_cache

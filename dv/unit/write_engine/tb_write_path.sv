@@ -139,6 +139,10 @@ module tb_write_path;
   longint stall_cycles = 0;
   int max_stall = -1;
   int timeout = 300;
+  int spacing = 0;
+  int hold_periods = 4;
+  string script = "";
+  int script_next = 0;
   int errors = 0;
 
   // Expected state, built from the stimulus and the DRAM model only
@@ -146,7 +150,8 @@ module tb_write_path;
     RESULT_OKAY,
     RESULT_ERROR,
     RESULT_DROP,
-    RESULT_LATE
+    RESULT_LATE,
+    RESULT_HELD
   } result_e;
 
   typedef struct {
@@ -251,6 +256,7 @@ module tb_write_path;
     for (int index = 0; index < records; index++) begin
       if (index == abort_at) job_abort = 1'b1;
       if (index == reset_at) reset_models();
+      if (index != 0) repeat (spacing) @(negedge clk);
       pos = '0;
       if (raster != 0) begin
         pos.plane = (index >= records / 2);
@@ -376,9 +382,25 @@ module tb_write_path;
     return RESULT_OKAY;
   endfunction
 
+  // Scripted results of data bursts in issue order: O okay, E error, D
+  // dropped, L late, H held for hold_periods write timeouts
+  function automatic result_e script_result();
+    byte code;
+    code = script[script_next];
+    script_next++;
+    case (code)
+      "E": return RESULT_ERROR;
+      "D": return RESULT_DROP;
+      "L": return RESULT_LATE;
+      "H": return RESULT_HELD;
+      default: return RESULT_OKAY;
+    endcase
+  endfunction
+
   task automatic finish_burst(burst_t burst);
     result_e result;
-    result = draw_result();
+    if (!burst.id[DRAM_ID_W-1] && script_next < script.len()) result = script_result();
+    else result = draw_result();
     if (!burst.id[DRAM_ID_W-1]) begin
       tile_pos_t pos;
       int index;
@@ -422,7 +444,7 @@ module tb_write_path;
         errors++;
       end
       line_results[burst.addr].push_back(result);
-      if (result == RESULT_OKAY || result == RESULT_LATE) begin
+      if (result == RESULT_OKAY || result == RESULT_LATE || result == RESULT_HELD) begin
         for (int byte_index = 0; byte_index < AXI_STRB_W; byte_index++) begin
           if (burst_strb[0][byte_index]) begin
             memory[burst.addr+DRAM_ADDR_W'(byte_index)] = burst_data[0][8*byte_index+:8];
@@ -433,6 +455,9 @@ module tb_write_path;
     // A late answer comes after the timeout and must be ignored
     if (result == RESULT_LATE) begin
       responses.push_back('{due: cycle + longint'(timeout + $urandom_range(20, 100)),
+                          id: burst.id, resp: AXI_RESP_OKAY});
+    end else if (result == RESULT_HELD) begin
+      responses.push_back('{due: cycle + longint'(hold_periods * timeout + $urandom_range(20, 100)),
                           id: burst.id, resp: AXI_RESP_OKAY});
     end else if (result != RESULT_DROP) begin
       responses.push_back('{due: cycle + longint'($urandom_range(latency_min, latency_max)),
@@ -653,6 +678,9 @@ module tb_write_path;
     void'($value$plusargs("latency_min=%d", latency_min));
     void'($value$plusargs("max_stall=%d", max_stall));
     void'($value$plusargs("timeout=%d", timeout));
+    void'($value$plusargs("spacing=%d", spacing));
+    void'($value$plusargs("hold_periods=%d", hold_periods));
+    void'($value$plusargs("script=%s", script));
     void'($urandom(seed));
 
     job_desc = '0;
@@ -693,6 +721,11 @@ module tb_write_path;
     job_drain <= 1'b1;
     wait_cycles = 0;
     while (!(wre_job_idle && hdr_job_idle && !wre_hdr_done_valid) && wait_cycles < 200000) begin
+      @(posedge clk);
+      wait_cycles++;
+    end
+    // Held responses still come, and must change nothing
+    while (responses.size() != 0 && wait_cycles < 200000) begin
       @(posedge clk);
       wait_cycles++;
     end
