@@ -31,7 +31,8 @@ module bdn_write_engine_check
     input fault_record_t                      wre_job_fault,
     input logic                               job_wre_fault_ready,
     input logic                               wre_job_idle,
-    input tile_pos_t     [RECORD_ENTRIES-1:0] entry_pos_q
+    input logic                               aw_record,
+    input tile_pos_t                          aw_pos
 );
 
   property valid_held(logic valid, logic ready);
@@ -75,12 +76,12 @@ module bdn_write_engine_check
   // Burst shapes
   assert_record_burst :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   m_axi_awvalid && !m_axi_awid[DRAM_ID_W-1]
+                   m_axi_awvalid && aw_record
                    |-> m_axi_awlen[0] && m_axi_awlen < 8'(MAX_WORDS) && m_axi_awaddr[7:0] == '0);
 
   assert_line_burst :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   m_axi_awvalid && m_axi_awid[DRAM_ID_W-1]
+                   m_axi_awvalid && !aw_record
                    |-> m_axi_awlen == '0 && m_axi_awaddr[3:0] == '0);
 
   assert_record_strobes :
@@ -117,33 +118,84 @@ module bdn_write_engine_check
   assert_burst_length :
   assert property (@(posedge clk) disable iff (!rst_n) !burst_mismatch_q);
 
-  // A valid header leaves only after an OKAY for its tile. Counted, because
-  // the next record of a tile can be answered while this one's header waits.
-  int okay_count_q[1<<$bits(tile_pos_t)];
-  tile_pos_t response_pos;
+  // Writes owed a response per ID in AW order. AXI answers the writes of one
+  // ID in that order, so the head of an ID's queue is the write a response
+  // answers, whatever the design makes of it.
+  typedef struct {
+    logic      record;
+    tile_pos_t pos;
+    longint    number;
+  } owed_write_t;
+
+  localparam int unsigned TILES = 1 << $bits(tile_pos_t);
+
+  owed_write_t owed_writes[1<<DRAM_ID_W][$];
+  longint aw_number_q;
+  owed_write_t answered;
+  logic answered_valid;
   logic response_okay;
   logic ack_valid_header;
+  // OKAYs of a tile's data writes not yet used by a valid header
+  int okay_count_q[TILES];
+  // The last data write of each tile, and whether its OKAY came and is unused
+  longint last_write_q[TILES];
+  logic last_okay_q[TILES];
 
-  assign response_pos = entry_pos_q[m_axi_bid[RECORD_W:1]];
-  assign response_okay = m_axi_bvalid && !m_axi_bid[DRAM_ID_W-1] && !m_axi_bresp_error;
+  always_comb begin
+    answered_valid = m_axi_bvalid && (owed_writes[m_axi_bid].size() != 0);
+    answered = '{record: 1'b0, pos: '0, number: 0};
+    if (answered_valid) answered = owed_writes[m_axi_bid][0];
+  end
+
+  assign response_okay = answered_valid && answered.record && !m_axi_bresp_error;
   assign ack_valid_header = wre_hdr_valid && hdr_wre_ready &&
       wre_hdr_ack.header.mode != MODE_INVALID;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int tile = 0; tile < (1 << $bits(tile_pos_t)); tile++) okay_count_q[tile] <= 0;
-    end else if (response_okay && ack_valid_header && response_pos == wre_hdr_ack.pos) begin
-      okay_count_q[response_pos] <= okay_count_q[response_pos];
+      for (int id = 0; id < (1 << DRAM_ID_W); id++) owed_writes[id].delete();
+      for (int tile = 0; tile < TILES; tile++) begin
+        okay_count_q[tile] <= 0;
+        last_write_q[tile] <= -1;
+        last_okay_q[tile]  <= 1'b0;
+      end
+      aw_number_q <= 0;
     end else begin
-      if (ack_valid_header) okay_count_q[wre_hdr_ack.pos] <= okay_count_q[wre_hdr_ack.pos] - 1;
-      if (response_okay) okay_count_q[response_pos] <= okay_count_q[response_pos] + 1;
+      if (answered_valid) void'(owed_writes[m_axi_bid].pop_front());
+      if (m_axi_awvalid && m_axi_awready) begin
+        owed_writes[m_axi_awid].push_back('{record: aw_record, pos: aw_pos, number: aw_number_q});
+        aw_number_q <= aw_number_q + 1;
+        if (aw_record) begin
+          last_write_q[aw_pos] <= aw_number_q;
+          last_okay_q[aw_pos]  <= 1'b0;
+        end
+      end
+      if (response_okay && ack_valid_header && answered.pos == wre_hdr_ack.pos) begin
+        okay_count_q[answered.pos] <= okay_count_q[answered.pos];
+      end else begin
+        if (ack_valid_header) okay_count_q[wre_hdr_ack.pos] <= okay_count_q[wre_hdr_ack.pos] - 1;
+        if (response_okay) okay_count_q[answered.pos] <= okay_count_q[answered.pos] + 1;
+      end
+      if (ack_valid_header) last_okay_q[wre_hdr_ack.pos] <= 1'b0;
+      if (response_okay && answered.number == last_write_q[answered.pos]) begin
+        last_okay_q[answered.pos] <= 1'b1;
+      end
     end
   end
 
+  // A valid header goes to the header manager only after an OKAY of its
+  // tile's data write, once per OKAY. Counted, because the next record of a
+  // tile can be answered while this one's header waits.
   assert_header_after_okay :
   assert property (@(posedge clk) disable iff (!rst_n)
                    wre_hdr_valid && wre_hdr_ack.header.mode != MODE_INVALID
                    |-> okay_count_q[wre_hdr_ack.pos] > 0);
+
+  // Never while the tile's last data write is owed or has failed, and a late
+  // OKAY of an earlier attempt does not stand in for it
+  assert_header_last_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ack_valid_header |-> last_okay_q[wre_hdr_ack.pos]);
 
   assert_ack_header_parity :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -213,5 +265,6 @@ bind bdn_write_engine bdn_write_engine_check u_write_engine_check (
     .wre_job_fault      (wre_job_fault),
     .job_wre_fault_ready(job_wre_fault_ready),
     .wre_job_idle       (wre_job_idle),
-    .entry_pos_q        (entry_pos_q)
+    .aw_record          (aw_index_q < WRITE_W'(ENTRIES)),
+    .aw_pos             (entry_pos_q[aw_index_q[ENTRY_W-1:0]])
 );

@@ -3,10 +3,18 @@
 // one INCR burst each and retried once on an error or timeout. Their outcomes
 // go to the header manager in record order. Header lines take four slots of
 // their own on the same channel, and their outcomes also return in order.
+// Every write takes an ID from a shared pool, and we count per ID the writes
+// still owed a response, so that a response is known to be the newest write's
+// only when nothing older is owed on its ID.
 
 module bdn_write_engine
   import bdn_pkg::*;
-(
+#(
+    // The formal harness builds the engine smaller, the defaults give the block
+    parameter int unsigned ENTRIES    = RECORD_ENTRIES,
+    parameter int unsigned LINE_SLOTS = 4,
+    parameter int unsigned IDS        = 1 << DRAM_ID_W
+) (
     input  logic                            clk,
     input  logic                            rst_n,
     // Only the bases, the target tag and the write timeout are used
@@ -51,9 +59,8 @@ module bdn_write_engine
     output logic                            wre_job_idle
 );
 
-  localparam int unsigned ENTRIES = RECORD_ENTRIES;
-  localparam int unsigned LINE_SLOTS = 4;
-  localparam int unsigned LINE_SLOT_W = 2;
+  localparam int unsigned ENTRY_W = $clog2(ENTRIES);
+  localparam int unsigned LINE_SLOT_W = $clog2(LINE_SLOTS);
   localparam int unsigned WRITES = ENTRIES + LINE_SLOTS;
   localparam int unsigned WRITE_W = $clog2(WRITES);
   localparam int unsigned BUFFER_DEPTH = ENTRIES * MAX_WORDS;
@@ -74,9 +81,10 @@ module bdn_write_engine
     logic [AXI_DATA_W-1:0] data;
   } beat_t;
 
-  function automatic logic [BUFFER_ADDR_W-1:0] buffer_addr(input logic [RECORD_W-1:0] entry,
+  function automatic logic [BUFFER_ADDR_W-1:0] buffer_addr(input logic [ENTRY_W-1:0] entry,
                                                            input logic [WORD_INDEX_W-1:0] index);
-    return {1'b0, entry, 3'b000} + {2'b00, entry, 2'b00} + {4'h0, index};
+    return BUFFER_ADDR_W'({entry, 3'b000}) + BUFFER_ADDR_W'({entry, 2'b00}) +
+        BUFFER_ADDR_W'(index);
   endfunction
 
   // Tracker interface
@@ -88,8 +96,6 @@ module bdn_write_engine
   logic [WRITES-1:0] track_burst_push;
   logic [WRITES-1:0] track_burst_done;
   logic [WRITES-1:0] track_aw_done;
-  logic [WRITES-1:0] track_response_valid;
-  logic [WRITES-1:0] track_generation;
   logic [WRITES-1:0] track_fault_valid;
   fault_cause_e [WRITES-1:0] track_fault_cause;
   logic [WRITES-1:0] track_fault_recovered;
@@ -97,12 +103,25 @@ module bdn_write_engine
   logic [WRITES-1:0] track_outcome_valid;
   logic [WRITES-1:0] track_outcome_ok;
   logic [WRITES-1:0] track_outcome_taken;
+  logic [WRITES-1:0] track_release_hold;
   logic [WRITES-1:0] track_busy;
   // Line slots need no release event, only entries wait on each other
   /* verilator lint_off UNUSEDSIGNAL */
   logic [WRITES-1:0] track_release;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic response_valid;
   logic response_error;
+  logic response_single;
+
+  // Writes owed a response per ID, and a free ID for the next issue
+  logic [IDS-1:0][1:0] id_owed_q;
+  logic [IDS-1:0][1:0] id_owed_next;
+  logic [IDS-1:0] id_owed_enable;
+  logic [DRAM_ID_W-1:0] free_id_q;
+  logic [DRAM_ID_W-1:0] free_id_next;
+  logic free_any;
+  logic free_any_q;
+  logic [DRAM_ID_W-1:0] spare_id_q;
 
   // Record entries
   tile_pos_t [ENTRIES-1:0] entry_pos_q;
@@ -117,12 +136,12 @@ module bdn_write_engine
 
   // Record fill
   logic fill_active_q;
-  logic [RECORD_W-1:0] fill_entry_q;
+  logic [ENTRY_W-1:0] fill_entry_q;
   logic [WORD_INDEX_W-1:0] fill_index_q;
-  logic [RECORD_W-1:0] free_entry;
+  logic [ENTRY_W-1:0] free_entry;
   logic any_free_entry;
   logic word_fire;
-  logic [RECORD_W-1:0] word_entry;
+  logic [ENTRY_W-1:0] word_entry;
   logic [WORD_INDEX_W-1:0] word_index;
 
   // Header line slots
@@ -150,6 +169,7 @@ module bdn_write_engine
   logic pick_load;
   logic pick_valid_q;
   logic [WRITE_W-1:0] pick_index_q;
+  logic [DRAM_ID_W-1:0] pick_id_q;
   logic [WRITE_W-1:0] grant_index;
   logic aw_load;
   logic aw_fire;
@@ -160,12 +180,11 @@ module bdn_write_engine
   logic [WORD_INDEX_W-1:0] aw_last_beat_q;
   write_event_t event_q;
   logic pick_is_line;
-  logic [RECORD_W-1:0] pick_entry;
+  logic [ENTRY_W-1:0] pick_entry;
   logic [LINE_SLOT_W-1:0] pick_line;
   tile_pos_t pick_pos;
   logic [BASE_W-1:0] pick_page;
   logic [DRAM_ADDR_W-1:0] pick_addr;
-  logic [DRAM_ID_W-1:0] pick_id;
   logic [WORD_INDEX_W-1:0] pick_last_beat;
 
   // Write data
@@ -189,10 +208,11 @@ module bdn_write_engine
 
   // Outputs to the header manager and job control
   logic ack_order_valid;
-  logic [RECORD_W-1:0] ack_order_head;
+  logic [ENTRY_W-1:0] ack_order_head;
   logic [ENTRIES-1:0] ack_grant;
   logic ack_load;
   logic ack_valid_q;
+  logic [ENTRY_W-1:0] ack_entry_q;
   data_ack_t ack_q;
   data_ack_t ack_next;
   logic [WRITES-1:0] fault_grant;
@@ -223,10 +243,11 @@ module bdn_write_engine
         .burst_push         (track_burst_push[write]),
         .burst_done         (track_burst_done[write]),
         .aw_done            (track_aw_done[write]),
-        .response_valid     (track_response_valid[write]),
-        .response_generation(m_axi_bid[0]),
+        .issue_id           (free_id_q),
+        .response_valid     (response_valid),
+        .response_id        (m_axi_bid),
+        .response_single    (response_single),
         .response_error     (response_error),
-        .generation         (track_generation[write]),
         .fault_valid        (track_fault_valid[write]),
         .fault_cause        (track_fault_cause[write]),
         .fault_recovered    (track_fault_recovered[write]),
@@ -234,6 +255,7 @@ module bdn_write_engine
         .outcome_valid      (track_outcome_valid[write]),
         .outcome_ok         (track_outcome_ok[write]),
         .outcome_taken      (track_outcome_taken[write]),
+        .release_hold       (track_release_hold[write]),
         .busy               (track_busy[write]),
         .release_pulse      (track_release[write])
     );
@@ -245,7 +267,7 @@ module bdn_write_engine
     any_free_entry = 1'b0;
     for (int entry = ENTRIES - 1; entry >= 0; entry--) begin
       if (!track_busy[entry]) begin
-        free_entry     = RECORD_W'(entry);
+        free_entry     = ENTRY_W'(entry);
         any_free_entry = 1'b1;
       end
     end
@@ -323,7 +345,7 @@ module bdn_write_engine
   ) u_buffer (
       .clk         (clk),
       .read_enable (read_issue),
-      .read_addr   (buffer_addr(burst_head.index[RECORD_W-1:0], beat_index_q)),
+      .read_addr   (buffer_addr(burst_head.index[ENTRY_W-1:0], beat_index_q)),
       .read_data   (buffer_read_data),
       .write_enable(word_fire),
       .write_addr  (buffer_addr(word_entry, word_index)),
@@ -441,10 +463,66 @@ module bdn_write_engine
     end
   end
 
+  // The issue takes the free ID found in the cycle before. With none free it
+  // takes a spare in turn, and the write can then only time out or wait for
+  // the writes owed ahead of it on that ID.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_id_q  <= '0;
+      spare_id_q <= '0;
+    end else if (pick_load) begin
+      pick_id_q <= free_id_q;
+      if (!free_any_q) spare_id_q <= (32'(spare_id_q) == IDS - 1) ? '0 : spare_id_q + 1'b1;
+    end
+  end
+
+  // Owed writes per ID. A count of three stays, because a dropped response
+  // would otherwise let a late one be taken for a newer write.
+  assign response_valid  = m_axi_bvalid && m_axi_bready;
+  assign response_single = (32'(m_axi_bid) < IDS) && (id_owed_q[m_axi_bid] == 2'd1);
+
+  always_comb begin
+    for (int id = 0; id < IDS; id++) begin
+      id_owed_next[id] = id_owed_q[id];
+      if (id_owed_q[id] != 2'd3) begin
+        if (pick_load && (32'(free_id_q) == id)) id_owed_next[id] = id_owed_next[id] + 1'b1;
+        if (response_valid && (32'(m_axi_bid) == id) && (id_owed_q[id] != '0)) begin
+          id_owed_next[id] = id_owed_next[id] - 1'b1;
+        end
+      end
+      id_owed_enable[id] = (id_owed_next[id] != id_owed_q[id]);
+    end
+  end
+
+  always_comb begin
+    free_any     = 1'b0;
+    free_id_next = spare_id_q;
+    for (int id = IDS - 1; id >= 0; id--) begin
+      if (id_owed_next[id] == '0) begin
+        free_any     = 1'b1;
+        free_id_next = DRAM_ID_W'(id);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      id_owed_q  <= '0;
+      free_id_q  <= '0;
+      free_any_q <= 1'b1;
+    end else begin
+      for (int id = 0; id < IDS; id++) begin
+        if (id_owed_enable[id]) id_owed_q[id] <= id_owed_next[id];
+      end
+      free_id_q  <= free_id_next;
+      free_any_q <= free_any;
+    end
+  end
+
   // Burst address
   assign pick_is_line = (pick_index_q >= WRITE_W'(ENTRIES));
-  assign pick_entry = pick_index_q[RECORD_W-1:0];
-  assign pick_line = pick_index_q[LINE_SLOT_W-1:0];
+  assign pick_entry = pick_index_q[ENTRY_W-1:0];
+  assign pick_line = LINE_SLOT_W'(pick_index_q - WRITE_W'(ENTRIES));
   assign pick_pos = entry_pos_q[pick_entry];
   assign pick_page = job_desc.target_data_base[pick_pos.plane] +
       BASE_W'({pick_pos.row, pick_pos.col[5:4]});
@@ -452,11 +530,9 @@ module bdn_write_engine
   always_comb begin
     if (pick_is_line) begin
       pick_addr      = line_q[pick_line].addr;
-      pick_id        = {1'b1, 2'b00, pick_line, track_generation[pick_index_q]};
       pick_last_beat = '0;
     end else begin
       pick_addr      = {pick_page, pick_pos.col[3:0], 8'h00};
-      pick_id        = {1'b0, pick_entry, track_generation[pick_index_q]};
       pick_last_beat = {entry_header_q[pick_entry].sectors - 1'b1, 1'b1};
     end
   end
@@ -474,7 +550,7 @@ module bdn_write_engine
       if (aw_load || aw_fire) aw_valid_q <= aw_load;
       if (aw_load) begin
         aw_index_q     <= pick_index_q;
-        aw_id_q        <= pick_id;
+        aw_id_q        <= pick_id_q;
         aw_addr_q      <= pick_addr;
         aw_last_beat_q <= pick_last_beat;
       end
@@ -551,8 +627,8 @@ module bdn_write_engine
     beat_push_data.index = read_index_q;
     beat_push_data.last  = read_last_q;
     if (read_index_q >= WRITE_W'(ENTRIES)) begin
-      beat_push_data.strb = line_q[read_index_q[LINE_SLOT_W-1:0]].strb;
-      beat_push_data.data = line_q[read_index_q[LINE_SLOT_W-1:0]].data;
+      beat_push_data.strb = line_q[LINE_SLOT_W'(read_index_q-WRITE_W'(ENTRIES))].strb;
+      beat_push_data.data = line_q[LINE_SLOT_W'(read_index_q-WRITE_W'(ENTRIES))].data;
     end else begin
       beat_push_data.strb = '1;
       beat_push_data.data = buffer_read_data;
@@ -592,22 +668,11 @@ module bdn_write_engine
   assign m_axi_bready   = 1'b1;
   assign response_error = m_axi_bresp[1];
 
-  always_comb begin
-    track_response_valid = '0;
-    if (m_axi_bvalid) begin
-      if (!m_axi_bid[DRAM_ID_W-1]) begin
-        track_response_valid[WRITE_W'(m_axi_bid[RECORD_W:1])] = 1'b1;
-      end else if (m_axi_bid[RECORD_W:LINE_SLOT_W+1] == '0) begin
-        track_response_valid[ENTRIES+32'(m_axi_bid[LINE_SLOT_W:1])] = 1'b1;
-      end
-    end
-  end
-
   // Data acknowledgements leave in record order, so that the headers of a
   // row reach the header manager in codec order and fill whole lines
   /* verilator lint_off PINCONNECTEMPTY */
   bdn_fifo #(
-      .WIDTH(RECORD_W),
+      .WIDTH(ENTRY_W),
       .DEPTH(ENTRIES)
   ) u_ack_order (
       .clk       (clk),
@@ -650,11 +715,22 @@ module bdn_write_engine
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ack_valid_q <= 1'b0;
+      ack_entry_q <= '0;
       ack_q       <= '0;
     end else begin
       if (ack_load || hdr_wre_ready) ack_valid_q <= ack_load;
-      if (ack_load) ack_q <= ack_next;
+      if (ack_load) begin
+        ack_entry_q <= ack_order_head;
+        ack_q       <= ack_next;
+      end
     end
+  end
+
+  // An entry stays until the header manager has its acknowledgement, so that
+  // the next record of the tile writes its data only after that hand-over
+  always_comb begin
+    track_release_hold = '0;
+    if (ack_valid_q) track_release_hold[WRITE_W'(ack_entry_q)] = 1'b1;
   end
 
   assign wre_hdr_valid = ack_valid_q;

@@ -1,7 +1,9 @@
 // One buffered write of the write engine, from its request to the release of
-// its entry. It counts the timeout of each attempt, retries once, and after
-// the outcome keeps the entry until every attempt has been answered or has had
-// one more timeout period, so that a late response never meets a new write.
+// its entry. It counts the timeout of each attempt and retries once. A
+// response is taken for the current attempt only when its ID matches and the
+// engine owes no earlier write on that ID. After the outcome the entry stays
+// until every timed-out attempt has been answered or has had one more timeout
+// period, which keeps the next record of the tile behind a late write.
 
 module bdn_write_engine_tracker
   import bdn_pkg::*;
@@ -21,10 +23,11 @@ module bdn_write_engine_tracker
     input  logic                         burst_push,
     input  logic                         burst_done,
     input  logic                         aw_done,
+    input  logic         [DRAM_ID_W-1:0] issue_id,
     input  logic                         response_valid,
-    input  logic                         response_generation,
+    input  logic         [DRAM_ID_W-1:0] response_id,
+    input  logic                         response_single,
     input  logic                         response_error,
-    output logic                         generation,
     output logic                         fault_valid,
     output fault_cause_e                 fault_cause,
     output logic                         fault_recovered,
@@ -32,6 +35,7 @@ module bdn_write_engine_tracker
     output logic                         outcome_valid,
     output logic                         outcome_ok,
     input  logic                         outcome_taken,
+    input  logic                         release_hold,
     output logic                         busy,
     output logic                         release_pulse
 );
@@ -56,7 +60,7 @@ module bdn_write_engine_tracker
   logic timer_run_next;
   logic timer_enable;
   logic timer_expired;
-  logic generation_q;
+  logic [1:0][DRAM_ID_W-1:0] attempt_id_q;
   logic attempt_q;
   logic [1:0] owed_q;
   logic [1:0] owed_next;
@@ -71,13 +75,12 @@ module bdn_write_engine_tracker
   logic outcome_set;
   logic outcome_set_ok;
   logic active_response;
-  logic stale_response;
+  logic [1:0] stale_response;
   logic attempt_failed;
   logic retry_allowed;
   logic releasable;
 
   assign issue_request = (state_q == TRACK_REQUEST);
-  assign generation = generation_q;
   assign fault_valid = fault_valid_q;
   assign fault_cause = fault_cause_q;
   assign fault_recovered = fault_recovered_q;
@@ -87,13 +90,12 @@ module bdn_write_engine_tracker
 
   // Attempt events
   assign timer_expired = timer_run_q && (timer_q == '0);
-  assign active_response = response_valid && (state_q == TRACK_BUSY) &&
-      (response_generation == generation_q);
-  assign stale_response = response_valid && !active_response && owed_q[response_generation];
+  assign active_response = response_valid && response_single && (state_q == TRACK_BUSY) &&
+      (response_id == attempt_id_q[attempt_q]);
   assign attempt_failed = (state_q == TRACK_BUSY) &&
       ((active_response && response_error) || (!active_response && timer_expired));
   assign retry_allowed = !attempt_q && !job_abort;
-  assign releasable = (owed_q == '0) && !fault_valid_q && (burst_count_q == '0);
+  assign releasable = (owed_q == '0) && !fault_valid_q && (burst_count_q == '0) && !release_hold;
   assign release_pulse = (state_q == TRACK_LINGER) && releasable;
 
   always_comb begin
@@ -115,8 +117,10 @@ module bdn_write_engine_tracker
       timer_enable = 1'b1;
     end
 
-    // Late answers of earlier attempts
-    if (stale_response) owed_next[response_generation] = 1'b0;
+    // Late answers of timed-out attempts
+    for (int attempt = 0; attempt < 2; attempt++) begin
+      if (stale_response[attempt]) owed_next[attempt] = 1'b0;
+    end
 
     unique case (state_q)
       TRACK_IDLE, TRACK_HELD: begin
@@ -170,7 +174,7 @@ module bdn_write_engine_tracker
           timer_run_next = 1'b0;
           timer_enable   = 1'b1;
         end
-        if (!active_response && timer_expired) owed_next[generation_q] = 1'b1;
+        if (!active_response && timer_expired) owed_next[attempt_q] = 1'b1;
       end
       TRACK_RETRY: begin
         // The retry waits for the first fault record to leave, so one record
@@ -234,15 +238,22 @@ module bdn_write_engine_tracker
     end
   end
 
-  // Generation and attempt
+  // A response on the ID of a timed-out attempt ends its wait. It may belong
+  // to another write on a shared ID, which only shortens the linger.
+  always_comb begin
+    for (int attempt = 0; attempt < 2; attempt++) begin
+      stale_response[attempt] = response_valid && owed_q[attempt] &&
+          (response_id == attempt_id_q[attempt]);
+    end
+  end
+
+  // Attempt and its ID
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      generation_q <= 1'b0;
+      attempt_id_q <= '0;
       attempt_q    <= 1'b0;
     end else begin
-      if ((state_q == TRACK_BUSY) && !active_response && timer_expired) begin
-        generation_q <= ~generation_q;
-      end
+      if ((state_q == TRACK_REQUEST) && issue_grant) attempt_id_q[attempt_q] <= issue_id;
       if (start_write && ((state_q == TRACK_IDLE) || (state_q == TRACK_HELD))) begin
         attempt_q <= 1'b0;
       end else if ((state_q == TRACK_RETRY) && (state_next == TRACK_REQUEST)) begin

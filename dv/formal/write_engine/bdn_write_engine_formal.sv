@@ -1,69 +1,58 @@
-// Formal harness of the write path: write engine and header manager together
+// Formal harness of the write engine, built with two record entries, two line
+// slots and four write IDs
 
 module bdn_write_engine_formal
   import bdn_pkg::*;
 (
     input logic                         clk,
     input logic                         job_abort,
-    input logic                         job_drain,
     input logic                         cmp_wre_valid,
     input record_word_t                 cmp_wre_word,
-    input logic         [          1:0] record_tile,
+    input logic                         record_tile,
+    input logic                         hdr_wre_ready,
+    input logic                         hdr_wre_valid,
+    input header_line_t                 hdr_wre_line,
     input logic                         m_axi_awready,
     input logic                         m_axi_wready,
     input logic         [DRAM_ID_W-1:0] m_axi_bid,
     input logic         [          1:0] m_axi_bresp,
     input logic                         m_axi_bvalid,
-    input logic                         job_wre_fault_ready,
-    input logic                         job_hdr_fault_ready
+    input logic                         job_wre_fault_ready
 );
 
-  // Records go to three tiles of luma row 0. Columns 0 and 1 share a header
-  // line, column 8 sits in the next one, and column 0 is the tile we watch.
-  localparam int unsigned TILES = 3;
-  localparam int unsigned SEQ_W = 4;
-  localparam int unsigned CREDIT_W = 3;
+  localparam int unsigned ENTRIES = 2;
+  localparam int unsigned LINE_SLOTS = 2;
+  localparam int unsigned IDS = 4;
+  localparam int unsigned COUNT_W = 3;
+  localparam logic [COUNT_W-1:0] Many = '1;
+  // Records go to columns 0 and 1 of luma row 0, and column 0 is watched
   localparam logic [DRAM_ADDR_W-1:0] WatchSlot = DRAM_ADDR_W'('h2000);
-  localparam logic [DRAM_ADDR_W-1:0] WatchLine = DRAM_ADDR_W'('h1000);
-
-  function automatic logic [COL_W-1:0] tile_col(input logic [1:0] tile);
-    return (tile == 2'd0) ? COL_W'(0) : (tile == 2'd1) ? COL_W'(1) : COL_W'(8);
-  endfunction
 
   logic rst_n;
   job_desc_t job_desc;
 
-  // Write engine and header manager
   logic wre_hdr_valid;
   data_ack_t wre_hdr_ack;
-  logic hdr_wre_ready;
-  logic hdr_wre_valid;
-  header_line_t hdr_wre_line;
+  logic [DRAM_ID_W-1:0] m_axi_awid;
+  logic [DRAM_ADDR_W-1:0] m_axi_awaddr;
+  logic [7:0] m_axi_awlen;
+  logic m_axi_awvalid;
+  logic m_axi_bready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic wre_cmp_ready;
   logic wre_hdr_ready;
   logic wre_hdr_done_valid;
   logic wre_hdr_done_ok;
-  logic [DRAM_ID_W-1:0] m_axi_awid;
-  logic [DRAM_ADDR_W-1:0] m_axi_awaddr;
-  logic m_axi_awvalid;
-  logic m_axi_wlast;
-  logic m_axi_wvalid;
-  logic m_axi_bready;
-  // Only the watched tile's header in a beat is checked
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic wre_cmp_ready;
-  logic [AXI_DATA_W-1:0] m_axi_wdata;
-  logic [AXI_STRB_W-1:0] m_axi_wstrb;
-  logic [7:0] m_axi_awlen;
   logic [2:0] m_axi_awsize;
   logic [1:0] m_axi_awburst;
+  logic [AXI_DATA_W-1:0] m_axi_wdata;
+  logic [AXI_STRB_W-1:0] m_axi_wstrb;
+  logic m_axi_wlast;
+  logic m_axi_wvalid;
   logic wre_job_fault_valid;
   fault_record_t wre_job_fault;
   logic wre_job_idle;
-  logic hdr_fch_lookup_valid;
-  header_lookup_t hdr_fch_lookup;
-  logic hdr_job_fault_valid;
-  fault_record_t hdr_job_fault;
-  logic hdr_job_idle;
+  write_event_t wre_job_event;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
@@ -78,7 +67,11 @@ module bdn_write_engine_formal
     job_desc.write_timeout = TIMEOUT_W'(3);
   end
 
-  bdn_write_engine u_wre (
+  bdn_write_engine #(
+      .ENTRIES   (ENTRIES),
+      .LINE_SLOTS(LINE_SLOTS),
+      .IDS       (IDS)
+  ) u_wre (
       .clk                (clk),
       .rst_n              (rst_n),
       .job_desc           (job_desc),
@@ -113,34 +106,8 @@ module bdn_write_engine_formal
       .wre_job_fault_valid(wre_job_fault_valid),
       .wre_job_fault      (wre_job_fault),
       .job_wre_fault_ready(job_wre_fault_ready),
+      .wre_job_event      (wre_job_event),
       .wre_job_idle       (wre_job_idle)
-  );
-
-  bdn_header_mgr u_hdr (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .job_desc            (job_desc),
-      .job_start           (1'b0),
-      .job_drain           (job_drain),
-      .job_abort           (job_abort),
-      .wre_hdr_valid       (wre_hdr_valid),
-      .wre_hdr_ack         (wre_hdr_ack),
-      .hdr_wre_ready       (hdr_wre_ready),
-      .hdr_wre_valid       (hdr_wre_valid),
-      .hdr_wre_line        (hdr_wre_line),
-      .wre_hdr_ready       (wre_hdr_ready),
-      .wre_hdr_done_valid  (wre_hdr_done_valid),
-      .wre_hdr_done_ok     (wre_hdr_done_ok),
-      .fch_hdr_beat_valid  (1'b0),
-      .fch_hdr_beat        ('0),
-      .fch_hdr_lookup_valid(1'b0),
-      .fch_hdr_lookup_pos  ('0),
-      .hdr_fch_lookup_valid(hdr_fch_lookup_valid),
-      .hdr_fch_lookup      (hdr_fch_lookup),
-      .hdr_job_fault_valid (hdr_job_fault_valid),
-      .hdr_job_fault       (hdr_job_fault),
-      .job_hdr_fault_ready (job_hdr_fault_ready),
-      .hdr_job_idle        (hdr_job_idle)
   );
 
   // Reset in the first cycle only
@@ -152,136 +119,109 @@ module bdn_write_engine_formal
 
   // Handshakes
   logic aw_fire;
-  logic w_fire;
   logic b_fire;
   logic ack_fire;
-  logic aw_watch_data;
-  logic aw_watch_line;
-  logic w_watch_header;
+  logic aw_watch;
   logic ack_watch_valid;
 
   assign aw_fire = m_axi_awvalid && m_axi_awready;
-  assign w_fire = m_axi_wvalid && m_axi_wready;
   assign b_fire = m_axi_bvalid && m_axi_bready;
   assign ack_fire = wre_hdr_valid && hdr_wre_ready;
-  assign aw_watch_data = !m_axi_awid[DRAM_ID_W-1] && (m_axi_awaddr == WatchSlot);
-  assign aw_watch_line = m_axi_awid[DRAM_ID_W-1] && (m_axi_awaddr == WatchLine);
-  // A beat that would give the watched tile a valid header, if it is a line
-  assign w_watch_header = (m_axi_wstrb[1:0] == 2'b11) && (m_axi_wdata[1:0] != MODE_INVALID);
-  assign ack_watch_valid = (wre_hdr_ack.pos.col == '0) && (wre_hdr_ack.header.mode != MODE_INVALID);
+  assign aw_watch = aw_fire && (m_axi_awaddr == WatchSlot);
+  assign ack_watch_valid = ack_fire && (wre_hdr_ack.pos.col == '0) &&
+      (wre_hdr_ack.header.mode != MODE_INVALID);
 
-  // Writes outstanding per ID, and whether each is a data write of the
-  // watched tile
-  logic [(1<<DRAM_ID_W)-1:0] pending_q;
-  logic [(1<<DRAM_ID_W)-1:0] pending_watch_q;
-  // OKAYs of the watched tile's data writes not yet matched by a valid ack
-  logic [CREDIT_W-1:0] credit_q;
-  logic okay_seen_q;
-  logic okay_watch;
+  // Writes owed per ID as DRAM sees them. Past Many the count stays, and the
+  // write it hides can then never be matched in the harness.
+  logic [IDS-1:0][COUNT_W-1:0] owed_q;
+  logic [1:0] bid;
+  logic [1:0] awid;
 
-  assign okay_watch = b_fire && pending_watch_q[m_axi_bid] && !m_axi_bresp[1];
+  assign bid  = m_axi_bid[1:0];
+  assign awid = m_axi_awid[1:0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pending_q       <= '0;
-      pending_watch_q <= '0;
-      credit_q        <= '0;
-      okay_seen_q     <= 1'b0;
+      owed_q <= '0;
     end else begin
-      if (b_fire) pending_q[m_axi_bid] <= 1'b0;
-      if (aw_fire) begin
-        pending_q[m_axi_awid]       <= 1'b1;
-        pending_watch_q[m_axi_awid] <= aw_watch_data;
-      end
-      if (okay_watch) okay_seen_q <= 1'b1;
-      // A saturated count stops rising, which can only make the check harder
-      if (okay_watch && !(ack_fire && ack_watch_valid) && (credit_q != '1)) begin
-        credit_q <= credit_q + 1'b1;
-      end else if (ack_fire && ack_watch_valid && !okay_watch && (credit_q != '0)) begin
-        credit_q <= credit_q - 1'b1;
+      for (int id = 0; id < IDS; id++) begin
+        if (owed_q[id] != Many) begin
+          owed_q[id] <= owed_q[id] + COUNT_W'(aw_fire && awid == 2'(id))
+              - COUNT_W'(b_fire && bid == 2'(id));
+        end
       end
     end
   end
 
-  // Write bursts follow the AW order, and the beats of a burst may go out
-  // before its AW handshake, at most one burst ahead. Whichever side comes
-  // first keeps what the check at the other side needs.
-  logic [SEQ_W-1:0] aw_count_q;
-  logic [SEQ_W-1:0] w_count_q;
-  logic [SEQ_W-1:0] count_diff;
-  logic w_last_fire;
-  logic [(1<<SEQ_W)-1:0] aw_line_q;
-  logic [(1<<SEQ_W)-1:0] aw_early_q;
-  logic [(1<<SEQ_W)-1:0] w_valid_q;
-  logic [(1<<SEQ_W)-1:0] w_early_q;
+  // The last data write of the watched tile: its ID, the writes owed ahead of
+  // it on that ID, and whether its answer is still owed, an unused OKAY, or
+  // neither. AXI answers an ID's writes in order, so the answer is the
+  // response that comes when nothing is owed ahead.
+  typedef enum logic [1:0] {
+    LAST_NONE,
+    LAST_OWED,
+    LAST_OKAY
+  } last_state_e;
 
-  assign count_diff  = aw_count_q - w_count_q;
-  assign w_last_fire = w_fire && m_axi_wlast;
+  last_state_e last_state_q;
+  logic [1:0] last_id_q;
+  logic [COUNT_W-1:0] last_ahead_q;
+  logic [COUNT_W-1:0] ahead_at_issue;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      aw_count_q <= '0;
-      w_count_q  <= '0;
-      aw_line_q  <= '0;
-      aw_early_q <= '0;
-      w_valid_q  <= '0;
-      w_early_q  <= '0;
-    end else begin
-      if (aw_fire) begin
-        aw_count_q             <= aw_count_q + 1'b1;
-        aw_line_q[aw_count_q]  <= aw_watch_line;
-        aw_early_q[aw_count_q] <= !okay_seen_q;
-      end
-      if (w_last_fire) begin
-        w_count_q            <= w_count_q + 1'b1;
-        w_valid_q[w_count_q] <= w_watch_header;
-        w_early_q[w_count_q] <= !okay_seen_q;
-      end
-    end
-  end
-
-  // Environment. DRAM answers only writes it has taken and answers a write
-  // before its ID is used again, which the write engine's linger period
-  // ensures for answers within two timeout periods.
   always_comb begin
-    assume (record_tile < 2'(TILES));
+    ahead_at_issue = owed_q[awid];
+    if (b_fire && bid == awid && owed_q[awid] != Many) ahead_at_issue = owed_q[awid] - 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_state_q <= LAST_NONE;
+      last_id_q    <= '0;
+      last_ahead_q <= '0;
+    end else begin
+      if (b_fire && bid == last_id_q && last_state_q == LAST_OWED) begin
+        if (last_ahead_q == '0) last_state_q <= m_axi_bresp[1] ? LAST_NONE : LAST_OKAY;
+        else if (last_ahead_q != Many) last_ahead_q <= last_ahead_q - 1'b1;
+      end
+      if (ack_watch_valid) last_state_q <= LAST_NONE;
+      if (aw_watch) begin
+        last_state_q <= LAST_OWED;
+        last_id_q    <= awid;
+        last_ahead_q <= ahead_at_issue;
+      end
+    end
+  end
+
+  // Environment. DRAM answers only writes it has taken, each at most once,
+  // and may drop any answer. Header lines stay in the header buffers.
+  always_comb begin
     assume (cmp_wre_word.pos.plane == PLANE_LUMA);
     assume (cmp_wre_word.pos.row == '0);
-    assume (cmp_wre_word.pos.col == tile_col(record_tile));
-    if (m_axi_bvalid) assume (pending_q[m_axi_bid]);
-    if (aw_fire) assume (!pending_q[m_axi_awid] || (b_fire && m_axi_bid == m_axi_awid));
+    assume (cmp_wre_word.pos.col == COL_W'(record_tile));
+    assume (hdr_wre_line.addr[DRAM_ADDR_W-1:12] == (DRAM_ADDR_W - 12)'(1));
+    if (m_axi_bvalid) begin
+      assume (m_axi_bid[DRAM_ID_W-1:2] == '0);
+      assume (owed_q[bid] != '0);
+    end
   end
 
   // Properties
   always_comb begin
     if (rst_n) begin
-      // The write engine half: a valid header of the watched tile goes to the
-      // header manager only for an OKAY of that tile's data write, once each
-      if (ack_fire && ack_watch_valid) assert (credit_q != '0);
-
-      // End to end: a header line write that gives the watched tile a valid
-      // header, its AW and its data beat, comes after such an OKAY
-      if (w_last_fire && (count_diff != '0) && !count_diff[SEQ_W-1]) begin
-        if (aw_line_q[w_count_q] && w_watch_header) begin
-          assert (!aw_early_q[w_count_q] && okay_seen_q);
-        end
-      end else if (w_last_fire && aw_fire) begin
-        if (aw_watch_line && w_watch_header) assert (okay_seen_q);
-      end
-      if (aw_fire && (count_diff == '1)) begin
-        if (aw_watch_line && w_valid_q[aw_count_q]) begin
-          assert (!w_early_q[aw_count_q] && okay_seen_q);
-        end
-      end
-      assert ((count_diff == '1) || !count_diff[SEQ_W-1]);
+      // A valid header of the watched tile goes out only after an OKAY of its
+      // last data write, once
+      if (ack_watch_valid) assert (last_state_q == LAST_OKAY);
+      // IDs stay in the pool
+      if (m_axi_awvalid) assert (m_axi_awid[DRAM_ID_W-1:2] == '0);
     end
   end
 
-  // Reachability of a valid header line write of the watched tile
+  // Reachability
   always_comb begin
     if (rst_n) begin
-      cover (w_last_fire && (count_diff == SEQ_W'(1)) && aw_line_q[w_count_q] && w_watch_header);
-      cover (ack_fire && ack_watch_valid);
+      cover (ack_watch_valid);
+      cover (aw_watch && ahead_at_issue != '0);
+      cover (ack_watch_valid && last_id_q == 2'd3);
     end
   end
 

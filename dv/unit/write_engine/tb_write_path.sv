@@ -203,6 +203,11 @@ module tb_write_path;
     return {job_desc.target_header_base[pos.plane], 12'h000} + 40'(2 * (64 * pos.row + pos.col));
   endfunction
 
+  // IDs come from a pool, so a header line is told apart by its address
+  function automatic logic header_burst(logic [DRAM_ADDR_W-1:0] addr);
+    return addr[DRAM_ADDR_W-1:12] < job_desc.target_data_base[0];
+  endfunction
+
   function automatic tile_pos_t data_tile(logic [DRAM_ADDR_W-1:0] addr);
     tile_pos_t pos;
     logic [DRAM_ADDR_W-1:0] offset;
@@ -399,9 +404,9 @@ module tb_write_path;
 
   task automatic finish_burst(burst_t burst);
     result_e result;
-    if (!burst.id[DRAM_ID_W-1] && script_next < script.len()) result = script_result();
+    if (!header_burst(burst.addr) && script_next < script.len()) result = script_result();
     else result = draw_result();
-    if (!burst.id[DRAM_ID_W-1]) begin
+    if (!header_burst(burst.addr)) begin
       tile_pos_t pos;
       int index;
       pos = data_tile(burst.addr);
