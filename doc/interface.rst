@@ -283,8 +283,8 @@ All DRAM bursts are INCR with 16-byte beats and never cross a 4 KiB boundary.
 ============================  ========  ======================================
 Access                        Beats     ID
 ============================  ========  ======================================
-Record write                  2 to 12   ``{0, record entry (4), generation}``
-Header line write             1         ``{1, line slot (4), generation}``
+Record write                  2 to 12   Any ID of the write pool (0 to 63)
+Header line write             1         Any ID of the write pool (0 to 63)
 Header row read               8         ``{tracker (5), generation}``
 Miss header read              1         ``{tracker (5), generation}``
 Record read                   2 to 12   ``{tracker (5), generation}``
@@ -301,9 +301,27 @@ and dropped. A response whose ID names a tracker that has no read issued (for
 example a second copy of a response that arrives after the tracker was given
 a new tile and before its new read was accepted) is dropped the same way.
 Each dropped response adds one to ``STALE_COUNT``, whatever its number of
-beats. Write responses may also return in any order across IDs. A
-write that gets SLVERR, DECERR or no response within the write timeout is
-written once more.
+beats.
+
+Record and header line writes share one pool of 64 IDs. The write engine
+counts, for each ID, the writes that are still owed a response, timed-out
+writes included, and it issues every write on an ID that has nothing owed.
+Because DRAM answers the writes of one ID in issue order, a response is taken
+for the newest write of its ID only when no earlier write of that ID is owed.
+Any other response answers an earlier write and only lowers the count. Write
+responses may come in any order across IDs and after any delay. A write that
+gets SLVERR, DECERR or no response within the write timeout is written once
+more, on a free ID if there is one.
+
+A header reaches DRAM only after an OKAY of its tile's data write as long as
+DRAM sends at most one response per write, sends none for an ID that has no
+write outstanding, and answers the writes of one ID in issue order. These are
+AXI rules, so nothing beyond AXI is asked of DRAM, and a reset of the block
+must also end the writes outstanding in DRAM. A dropped response breaks no
+rule of the block, but its ID keeps a write owed until reset and is not used
+again. A count also stays at three once it gets there. When every ID has a
+write owed, the next write takes an ID that has one, and it then fails by
+timeout unless the writes ahead of it are answered first.
 
 Registers
 ---------

@@ -103,7 +103,6 @@ module bdn_write_engine
   logic [WRITES-1:0] track_outcome_valid;
   logic [WRITES-1:0] track_outcome_ok;
   logic [WRITES-1:0] track_outcome_taken;
-  logic [WRITES-1:0] track_release_hold;
   logic [WRITES-1:0] track_busy;
   // Line slots need no release event, only entries wait on each other
   /* verilator lint_off UNUSEDSIGNAL */
@@ -212,7 +211,6 @@ module bdn_write_engine
   logic [ENTRIES-1:0] ack_grant;
   logic ack_load;
   logic ack_valid_q;
-  logic [ENTRY_W-1:0] ack_entry_q;
   data_ack_t ack_q;
   data_ack_t ack_next;
   logic [WRITES-1:0] fault_grant;
@@ -255,7 +253,6 @@ module bdn_write_engine
         .outcome_valid      (track_outcome_valid[write]),
         .outcome_ok         (track_outcome_ok[write]),
         .outcome_taken      (track_outcome_taken[write]),
-        .release_hold       (track_release_hold[write]),
         .busy               (track_busy[write]),
         .release_pulse      (track_release[write])
     );
@@ -315,7 +312,10 @@ module bdn_write_engine
     for (int entry = 0; entry < ENTRIES; entry++) begin
       entry_same_tile[entry] = track_busy[entry] && !entry_released[entry] &&
           (entry_pos_q[entry] == cmp_wre_word.pos);
-      entry_start[entry] = entry_complete_q[entry] && (entry_wait_q[entry] == '0);
+      // The entry ahead may be gone while its acknowledgement still waits
+      // for the header manager, and the data must not be written before that
+      entry_start[entry] = entry_complete_q[entry] && (entry_wait_q[entry] == '0) &&
+          !(ack_valid_q && (ack_q.pos == entry_pos_q[entry]));
     end
   end
 
@@ -715,22 +715,11 @@ module bdn_write_engine
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ack_valid_q <= 1'b0;
-      ack_entry_q <= '0;
       ack_q       <= '0;
     end else begin
       if (ack_load || hdr_wre_ready) ack_valid_q <= ack_load;
-      if (ack_load) begin
-        ack_entry_q <= ack_order_head;
-        ack_q       <= ack_next;
-      end
+      if (ack_load) ack_q <= ack_next;
     end
-  end
-
-  // An entry stays until the header manager has its acknowledgement, so that
-  // the next record of the tile writes its data only after that hand-over
-  always_comb begin
-    track_release_hold = '0;
-    if (ack_valid_q) track_release_hold[WRITE_W'(ack_entry_q)] = 1'b1;
   end
 
   assign wre_hdr_valid = ack_valid_q;

@@ -35,7 +35,6 @@ module bdn_write_engine_tracker
     output logic                         outcome_valid,
     output logic                         outcome_ok,
     input  logic                         outcome_taken,
-    input  logic                         release_hold,
     output logic                         busy,
     output logic                         release_pulse
 );
@@ -95,7 +94,7 @@ module bdn_write_engine_tracker
   assign attempt_failed = (state_q == TRACK_BUSY) &&
       ((active_response && response_error) || (!active_response && timer_expired));
   assign retry_allowed = !attempt_q && !job_abort;
-  assign releasable = (owed_q == '0) && !fault_valid_q && (burst_count_q == '0) && !release_hold;
+  assign releasable = (owed_q == '0) && !fault_valid_q && (burst_count_q == '0);
   assign release_pulse = (state_q == TRACK_LINGER) && releasable;
 
   always_comb begin
