@@ -241,6 +241,7 @@ module bdn_write_engine
         .burst_push         (track_burst_push[write]),
         .burst_done         (track_burst_done[write]),
         .aw_done            (track_aw_done[write]),
+        .issue_taken        (pick_load),
         .issue_id           (free_id_q),
         .response_valid     (response_valid),
         .response_id        (m_axi_bid),

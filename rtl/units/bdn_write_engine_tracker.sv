@@ -23,6 +23,7 @@ module bdn_write_engine_tracker
     input  logic                         burst_push,
     input  logic                         burst_done,
     input  logic                         aw_done,
+    input  logic                         issue_taken,
     input  logic         [DRAM_ID_W-1:0] issue_id,
     input  logic                         response_valid,
     input  logic         [DRAM_ID_W-1:0] response_id,
@@ -61,6 +62,7 @@ module bdn_write_engine_tracker
   logic timer_expired;
   logic [1:0][DRAM_ID_W-1:0] attempt_id_q;
   logic attempt_q;
+  logic id_shared_q;
   logic [1:0] owed_q;
   logic [1:0] owed_next;
   logic [1:0] burst_count_q;
@@ -90,7 +92,7 @@ module bdn_write_engine_tracker
   // Attempt events
   assign timer_expired = timer_run_q && (timer_q == '0);
   assign active_response = response_valid && response_single && (state_q == TRACK_BUSY) &&
-      (response_id == attempt_id_q[attempt_q]);
+      (response_id == attempt_id_q[attempt_q]) && !id_shared_q;
   assign attempt_failed = (state_q == TRACK_BUSY) &&
       ((active_response && response_error) || (!active_response && timer_expired));
   assign retry_allowed = !attempt_q && !job_abort;
@@ -246,13 +248,21 @@ module bdn_write_engine_tracker
     end
   end
 
-  // Attempt and its ID
+  // Attempt and its ID. Once a later write takes the same ID, a response that
+  // looks single may be that write's, and ours may have gone unnoticed behind
+  // a dropped one, so the attempt can then only time out.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       attempt_id_q <= '0;
       attempt_q    <= 1'b0;
+      id_shared_q  <= 1'b0;
     end else begin
-      if ((state_q == TRACK_REQUEST) && issue_grant) attempt_id_q[attempt_q] <= issue_id;
+      if ((state_q == TRACK_REQUEST) && issue_grant) begin
+        attempt_id_q[attempt_q] <= issue_id;
+        id_shared_q             <= 1'b0;
+      end else if (issue_taken && (issue_id == attempt_id_q[attempt_q])) begin
+        id_shared_q <= 1'b1;
+      end
       if (start_write && ((state_q == TRACK_IDLE) || (state_q == TRACK_HELD))) begin
         attempt_q <= 1'b0;
       end else if ((state_q == TRACK_RETRY) && (state_next == TRACK_REQUEST)) begin

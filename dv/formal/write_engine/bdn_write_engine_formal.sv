@@ -1,9 +1,12 @@
 // Formal harness of the write engine, built with two record entries, two line
-// slots and four write IDs
+// slots and a pool of at most four write IDs
 
 module bdn_write_engine_formal
   import bdn_pkg::*;
-(
+#(
+    parameter int unsigned IDS           = 4,
+    parameter int unsigned WRITE_TIMEOUT = 3
+) (
     input logic                         clk,
     input logic                         job_abort,
     input logic                         cmp_wre_valid,
@@ -22,7 +25,6 @@ module bdn_write_engine_formal
 
   localparam int unsigned ENTRIES = 2;
   localparam int unsigned LINE_SLOTS = 2;
-  localparam int unsigned IDS = 4;
   localparam int unsigned COUNT_W = 3;
   localparam logic [COUNT_W-1:0] Many = '1;
   // Records go to columns 0 and 1 of luma row 0, and column 0 is watched
@@ -64,7 +66,7 @@ module bdn_write_engine_formal
     job_desc.target_header_base[PLANE_CHROMA] = BASE_W'(3);
     job_desc.target_data_base[PLANE_LUMA] = BASE_W'(2);
     job_desc.target_data_base[PLANE_CHROMA] = BASE_W'(4);
-    job_desc.write_timeout = TIMEOUT_W'(3);
+    job_desc.write_timeout = TIMEOUT_W'(WRITE_TIMEOUT);
   end
 
   bdn_write_engine #(
@@ -200,7 +202,7 @@ module bdn_write_engine_formal
     assume (cmp_wre_word.pos.col == COL_W'(record_tile));
     assume (hdr_wre_line.addr[DRAM_ADDR_W-1:12] == (DRAM_ADDR_W - 12)'(1));
     if (m_axi_bvalid) begin
-      assume (m_axi_bid[DRAM_ID_W-1:2] == '0);
+      assume (32'(m_axi_bid) < IDS);
       assume (owed_q[bid] != '0);
     end
   end
@@ -212,7 +214,7 @@ module bdn_write_engine_formal
       // last data write, once
       if (ack_watch_valid) assert (last_state_q == LAST_OKAY);
       // IDs stay in the pool
-      if (m_axi_awvalid) assert (m_axi_awid[DRAM_ID_W-1:2] == '0);
+      if (m_axi_awvalid) assert (32'(m_axi_awid) < IDS);
     end
   end
 
@@ -221,7 +223,7 @@ module bdn_write_engine_formal
     if (rst_n) begin
       cover (ack_watch_valid);
       cover (aw_watch && ahead_at_issue != '0);
-      cover (ack_watch_valid && last_id_q == 2'd3);
+      cover (ack_watch_valid && last_id_q == 2'(IDS - 1));
     end
   end
 
