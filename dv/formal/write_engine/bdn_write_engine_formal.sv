@@ -130,7 +130,7 @@ module bdn_write_engine_formal
   assign b_fire = m_axi_bvalid && m_axi_bready;
   assign ack_fire = wre_hdr_valid && hdr_wre_ready;
   assign aw_watch = aw_fire && (m_axi_awaddr == WatchSlot);
-  assign ack_watch_valid = ack_fire && (wre_hdr_ack.pos.col == '0) &&
+  assign ack_watch_valid = ack_fire && (wre_hdr_ack.pos == '0) &&
       (wre_hdr_ack.header.mode != MODE_INVALID);
 
   // Writes owed per ID as DRAM sees them. Past Many the count stays, and the
@@ -215,6 +215,149 @@ module bdn_write_engine_formal
       if (ack_watch_valid) assert (last_state_q == LAST_OKAY);
       // IDs stay in the pool
       if (m_axi_awvalid) assert (32'(m_axi_awid) < IDS);
+    end
+  end
+
+  // Strengthening invariants for induction. They tie the harness's view of
+  // DRAM to the engine's ID counts, trackers and issue stages.
+  localparam int unsigned WRITES = ENTRIES + LINE_SLOTS;
+  localparam int unsigned WRITE_W = $clog2(WRITES);
+  localparam logic [2:0] TrackHeld = 3'd1;
+  localparam logic [2:0] TrackRequest = 3'd2;
+  localparam logic [2:0] TrackIssued = 3'd3;
+  localparam logic [2:0] TrackBusy = 3'd4;
+  localparam logic [2:0] TrackRetry = 3'd5;
+  localparam logic [2:0] TrackOutcome = 3'd6;
+
+  logic [WRITES-1:0][2:0] track_state;
+  logic [WRITES-1:0][DRAM_ID_W-1:0] track_id;
+  logic [WRITES-1:0] track_shared;
+  logic [WRITES-1:0] track_ok;
+  logic [WRITES-1:0] track_watch;
+  logic [WRITES-1:0] track_active;
+  logic [IDS-1:0][1:0] stage_count;
+
+  for (genvar write = 0; write < WRITES; write++) begin : g_view
+    assign track_state[write] = u_wre.g_tracker[write].u_tracker.state_q;
+    assign track_id[write] = u_wre.g_tracker[write].u_tracker.attempt_id_q[
+        u_wre.g_tracker[write].u_tracker.attempt_q];
+    assign track_shared[write] = u_wre.g_tracker[write].u_tracker.id_shared_q;
+    assign track_ok[write] = u_wre.g_tracker[write].u_tracker.outcome_ok_q;
+    if (write < ENTRIES) begin : g_entry
+      assign track_watch[write] = (u_wre.entry_pos_q[write] == '0);
+    end else begin : g_line
+      assign track_watch[write] = 1'b0;
+    end
+    assign track_active[write] = track_watch[write] && (track_state[write] inside
+        {TrackRequest, TrackIssued, TrackBusy, TrackRetry, TrackOutcome});
+  end
+
+  always_comb begin
+    for (int id = 0; id < IDS; id++) begin
+      stage_count[id] = 2'(u_wre.pick_valid_q && u_wre.pick_id_q == DRAM_ID_W'(id)) +
+          2'(u_wre.aw_valid_q && u_wre.aw_id_q == DRAM_ID_W'(id));
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      // Counts: the engine's is DRAM's plus the writes in the issue stages
+      for (int id = 0; id < IDS; id++) begin
+        assert (u_wre.id_owed_q[id] == 2'd3 ||
+                (COUNT_W + 1)'(u_wre.id_owed_q[id]) ==
+                    (COUNT_W + 1)'(owed_q[id]) + (COUNT_W + 1)'(stage_count[id]));
+      end
+      assert (u_wre.free_id_q < DRAM_ID_W'(IDS));
+      assert (u_wre.spare_id_q < DRAM_ID_W'(IDS));
+      assert (32'(last_id_q) < IDS);
+      if (last_state_q == LAST_OWED && last_ahead_q == Many) begin
+        assert (u_wre.id_owed_q[last_id_q] == 2'd3);
+      end
+
+      // Issue stages hold issued trackers, with their IDs
+      if (u_wre.pick_valid_q) begin
+        assert (track_state[u_wre.pick_index_q] == TrackIssued);
+        assert (track_id[u_wre.pick_index_q] == u_wre.pick_id_q);
+        assert (u_wre.pick_id_q < DRAM_ID_W'(IDS));
+      end
+      if (u_wre.aw_valid_q) begin
+        assert (track_state[u_wre.aw_index_q] == TrackIssued);
+        assert (track_id[u_wre.aw_index_q] == u_wre.aw_id_q);
+        assert (u_wre.aw_id_q < DRAM_ID_W'(IDS));
+        if (u_wre.aw_index_q < ENTRIES) begin
+          assert (u_wre.aw_addr_q == (track_watch[u_wre.aw_index_q] ? WatchSlot :
+                                      WatchSlot + DRAM_ADDR_W'('h100)));
+        end else begin
+          assert (u_wre.aw_addr_q[DRAM_ADDR_W-1:12] == (DRAM_ADDR_W - 12)'(1));
+        end
+      end
+      if (u_wre.pick_valid_q && u_wre.aw_valid_q) assert (u_wre.pick_index_q != u_wre.aw_index_q);
+      for (int write = 0; write < WRITES; write++) begin
+        if (track_state[write] == TrackBusy) assert (track_id[write] < DRAM_ID_W'(IDS));
+        if (track_state[write] == TrackIssued) begin
+          assert ((u_wre.pick_valid_q && u_wre.pick_index_q == WRITE_W'(write)) ||
+                  (u_wre.aw_valid_q && u_wre.aw_index_q == WRITE_W'(write)));
+        end
+        // An unshared attempt has no later write on its ID in the stages
+        if (track_state[write] inside {TrackIssued, TrackBusy} && !track_shared[write] &&
+            !(u_wre.pick_valid_q && u_wre.pick_index_q == WRITE_W'(write))) begin
+          if (u_wre.pick_valid_q) assert (u_wre.pick_id_q != track_id[write]);
+          if (track_state[write] == TrackBusy && u_wre.aw_valid_q) begin
+            assert (u_wre.aw_id_q != track_id[write]);
+          end
+        end
+      end
+      for (int slot = 0; slot < LINE_SLOTS; slot++) begin
+        if (track_state[ENTRIES+slot] != '0) begin
+          assert (u_wre.line_q[slot].addr[DRAM_ADDR_W-1:12] == (DRAM_ADDR_W - 12)'(1));
+        end
+      end
+
+      // Entries hold tiles 0 and 1 only, and one entry of the watched tile
+      // at a time is past its wait
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        assert (u_wre.entry_pos_q[entry][$bits(tile_pos_t)-1:1] == '0);
+        for (int other = 0; other < ENTRIES; other++) begin
+          if (u_wre.entry_wait_q[entry][other]) begin
+            assert (other != entry);
+            assert (track_state[other] != '0);
+            assert (track_state[entry] == TrackHeld);
+            assert (u_wre.entry_pos_q[entry] == u_wre.entry_pos_q[other]);
+          end
+          if (other != entry && track_state[entry] != '0 && track_state[other] != '0 &&
+              u_wre.entry_pos_q[entry] == u_wre.entry_pos_q[other]) begin
+            assert (u_wre.entry_wait_q[entry][other] || u_wre.entry_wait_q[other][entry]);
+          end
+        end
+      end
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (u_wre.entry_complete_q[entry]) assert (track_state[entry] == TrackHeld);
+      end
+      if (u_wre.ack_valid_q) assert (u_wre.ack_q.pos[$bits(tile_pos_t)-1:1] == '0);
+      if (u_wre.fill_active_q) begin
+        assert (track_state[u_wre.fill_entry_q] == TrackHeld);
+        assert (!u_wre.entry_complete_q[u_wre.fill_entry_q]);
+      end
+
+      // The watched tile's attempt, outcome and acknowledgement against the
+      // last data write that DRAM has seen
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        // A count of three never takes a response as single
+        if (track_active[entry] && track_state[entry] == TrackBusy && !track_shared[entry] &&
+            u_wre.id_owed_q[2'(track_id[entry])] != 2'd3) begin
+          assert (last_state_q == LAST_OWED);
+          assert (DRAM_ID_W'(last_id_q) == track_id[entry]);
+          assert (owed_q[last_id_q] == last_ahead_q + 1'b1);
+        end
+        if (track_active[entry] && track_state[entry] == TrackOutcome && track_ok[entry] &&
+            u_wre.entry_header_q[entry].mode != MODE_INVALID) begin
+          assert (last_state_q == LAST_OKAY);
+        end
+        if (u_wre.ack_valid_q && u_wre.ack_q.pos == '0) assert (!track_active[entry]);
+      end
+      if (u_wre.ack_valid_q && u_wre.ack_q.pos == '0 && u_wre.ack_q.header.mode != MODE_INVALID) begin
+        assert (last_state_q == LAST_OKAY);
+      end
     end
   end
 

@@ -1,21 +1,18 @@
-# The write engine at two record entries, two line slots and four write IDs.
-# prove: full proof with abc pdr. bmc: the same properties to a bounded depth.
+# The write engine at two record entries, two line slots and four write IDs,
+# with a write timeout of 3 cycles. prove is a full proof by k-induction
+# (depth 3) over the strengthening invariants in the harness.
 [tasks]
 prove
-bmc
 cover
 
 [options]
 prove: mode prove
-bmc: mode bmc
-bmc: depth 30
+prove: depth 3
 cover: mode cover
-cover: depth 40
+cover: depth 24
 
 [engines]
-prove: abc pdr
-bmc: abc bmc3
-cover: smtbmc yices
+smtbmc yices
 
 [script]
 read_slang --top bdn_write_engine_formal bdn_pkg.sv bdn_skid.sv bdn_fifo.sv bdn_arbiter.sv bdn_ram_1r1w_free.sv bdn_write_engine_tracker.sv bdn_write_engine.sv bdn_write_engine_formal.sv
