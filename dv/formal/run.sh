@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Runs every SymbiYosys proof and prints one line per proof
+# Runs every SymbiYosys proof, or those of the folders named as arguments,
+# and prints one line per proof
 set -u
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -33,13 +34,14 @@ proofs=(
   "decompressor_bound free full"
   "decompressor_bound held bmc-20"
   "decompressor_bound cover cover"
-  "write_engine bmc bmc-18 3600"
+  "write_engine prove full 900"
   "write_engine cover cover 1200"
 )
 
 failed=0
 for entry in "${proofs[@]}"; do
   read -r name task kind proof_limit <<<"$entry"
+  if [ $# -gt 0 ] && [[ " $* " != *" $name "* ]]; then continue; fi
   sby_file="dv/formal/$name/$name.sby"
   work="$build/${name}_$task"
   log="$build/${name}_$task.log"

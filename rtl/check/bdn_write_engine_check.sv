@@ -6,33 +6,33 @@
 module bdn_write_engine_check
   import bdn_pkg::*;
 (
-    input logic                               clk,
-    input logic                               rst_n,
-    input logic                               wre_hdr_valid,
-    input data_ack_t                          wre_hdr_ack,
-    input logic                               hdr_wre_ready,
-    input logic                               hdr_wre_valid,
-    input logic                               wre_hdr_ready,
-    input logic                               wre_hdr_done_valid,
-    input logic          [     DRAM_ID_W-1:0] m_axi_awid,
-    input logic          [   DRAM_ADDR_W-1:0] m_axi_awaddr,
-    input logic          [               7:0] m_axi_awlen,
-    input logic                               m_axi_awvalid,
-    input logic                               m_axi_awready,
-    input logic          [    AXI_DATA_W-1:0] m_axi_wdata,
-    input logic          [    AXI_STRB_W-1:0] m_axi_wstrb,
-    input logic                               m_axi_wlast,
-    input logic                               m_axi_wvalid,
-    input logic                               m_axi_wready,
-    input logic          [     DRAM_ID_W-1:0] m_axi_bid,
-    input logic                               m_axi_bresp_error,
-    input logic                               m_axi_bvalid,
-    input logic                               wre_job_fault_valid,
-    input fault_record_t                      wre_job_fault,
-    input logic                               job_wre_fault_ready,
-    input logic                               wre_job_idle,
-    input logic                               aw_record,
-    input tile_pos_t                          aw_pos
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            wre_hdr_valid,
+    input data_ack_t                       wre_hdr_ack,
+    input logic                            hdr_wre_ready,
+    input logic                            hdr_wre_valid,
+    input logic                            wre_hdr_ready,
+    input logic                            wre_hdr_done_valid,
+    input logic          [  DRAM_ID_W-1:0] m_axi_awid,
+    input logic          [DRAM_ADDR_W-1:0] m_axi_awaddr,
+    input logic          [            7:0] m_axi_awlen,
+    input logic                            m_axi_awvalid,
+    input logic                            m_axi_awready,
+    input logic          [ AXI_DATA_W-1:0] m_axi_wdata,
+    input logic          [ AXI_STRB_W-1:0] m_axi_wstrb,
+    input logic                            m_axi_wlast,
+    input logic                            m_axi_wvalid,
+    input logic                            m_axi_wready,
+    input logic          [  DRAM_ID_W-1:0] m_axi_bid,
+    input logic                            m_axi_bresp_error,
+    input logic                            m_axi_bvalid,
+    input logic                            wre_job_fault_valid,
+    input fault_record_t                   wre_job_fault,
+    input logic                            job_wre_fault_ready,
+    input logic                            wre_job_idle,
+    input logic                            aw_record,
+    input tile_pos_t                       aw_pos
 );
 
   property valid_held(logic valid, logic ready);
@@ -163,7 +163,8 @@ module bdn_write_engine_check
     end else begin
       if (answered_valid) void'(owed_writes[m_axi_bid].pop_front());
       if (m_axi_awvalid && m_axi_awready) begin
-        owed_writes[m_axi_awid].push_back('{record: aw_record, pos: aw_pos, number: aw_number_q});
+        owed_writes[m_axi_awid].push_back('{record: aw_record, pos: aw_pos, number: aw_number_q
+                                          });
         aw_number_q <= aw_number_q + 1;
         if (aw_record) begin
           last_write_q[aw_pos] <= aw_number_q;

@@ -83,8 +83,7 @@ module bdn_write_engine
 
   function automatic logic [BUFFER_ADDR_W-1:0] buffer_addr(input logic [ENTRY_W-1:0] entry,
                                                            input logic [WORD_INDEX_W-1:0] index);
-    return BUFFER_ADDR_W'({entry, 3'b000}) + BUFFER_ADDR_W'({entry, 2'b00}) +
-        BUFFER_ADDR_W'(index);
+    return BUFFER_ADDR_W'({entry, 3'b000}) + BUFFER_ADDR_W'({entry, 2'b00}) + BUFFER_ADDR_W'(index);
   endfunction
 
   // Tracker interface
@@ -229,33 +228,33 @@ module bdn_write_engine
         .ERROR_CAUSE  (ErrorCause),
         .TIMEOUT_CAUSE(TimeoutCause)
     ) u_tracker (
-        .clk                (clk),
-        .rst_n              (rst_n),
-        .write_timeout      (job_desc.write_timeout),
-        .job_abort          (job_abort),
-        .allocate           (track_allocate[write]),
-        .start_write        (track_start_write[write]),
-        .start_skip         (track_start_skip[write]),
-        .issue_request      (track_issue_request[write]),
-        .issue_grant        (track_issue_grant[write]),
-        .burst_push         (track_burst_push[write]),
-        .burst_done         (track_burst_done[write]),
-        .aw_done            (track_aw_done[write]),
-        .issue_taken        (pick_load),
-        .issue_id           (free_id_q),
-        .response_valid     (response_valid),
-        .response_id        (m_axi_bid),
-        .response_single    (response_single),
-        .response_error     (response_error),
-        .fault_valid        (track_fault_valid[write]),
-        .fault_cause        (track_fault_cause[write]),
-        .fault_recovered    (track_fault_recovered[write]),
-        .fault_taken        (track_fault_taken[write]),
-        .outcome_valid      (track_outcome_valid[write]),
-        .outcome_ok         (track_outcome_ok[write]),
-        .outcome_taken      (track_outcome_taken[write]),
-        .busy               (track_busy[write]),
-        .release_pulse      (track_release[write])
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .write_timeout  (job_desc.write_timeout),
+        .job_abort      (job_abort),
+        .allocate       (track_allocate[write]),
+        .start_write    (track_start_write[write]),
+        .start_skip     (track_start_skip[write]),
+        .issue_request  (track_issue_request[write]),
+        .issue_grant    (track_issue_grant[write]),
+        .burst_push     (track_burst_push[write]),
+        .burst_done     (track_burst_done[write]),
+        .aw_done        (track_aw_done[write]),
+        .issue_taken    (pick_load),
+        .issue_id       (free_id_q),
+        .response_valid (response_valid),
+        .response_id    (m_axi_bid),
+        .response_single(response_single),
+        .response_error (response_error),
+        .fault_valid    (track_fault_valid[write]),
+        .fault_cause    (track_fault_cause[write]),
+        .fault_recovered(track_fault_recovered[write]),
+        .fault_taken    (track_fault_taken[write]),
+        .outcome_valid  (track_outcome_valid[write]),
+        .outcome_ok     (track_outcome_ok[write]),
+        .outcome_taken  (track_outcome_taken[write]),
+        .busy           (track_busy[write]),
+        .release_pulse  (track_release[write])
     );
   end
 

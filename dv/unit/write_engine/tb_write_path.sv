@@ -462,7 +462,8 @@ module tb_write_path;
       responses.push_back('{due: cycle + longint'(timeout + $urandom_range(20, 100)),
                           id: burst.id, resp: AXI_RESP_OKAY});
     end else if (result == RESULT_HELD) begin
-      responses.push_back('{due: cycle + longint'(hold_periods * timeout + $urandom_range(20, 100)),
+      responses.push_back('{
+                          due: cycle + longint'(hold_periods * timeout + $urandom_range(20, 100)),
                           id: burst.id, resp: AXI_RESP_OKAY});
     end else if (result != RESULT_DROP) begin
       responses.push_back('{due: cycle + longint'($urandom_range(latency_min, latency_max)),
