@@ -316,12 +316,16 @@ more, on a free ID if there is one.
 A header reaches DRAM only after an OKAY of its tile's data write as long as
 DRAM sends at most one response per write, sends none for an ID that has no
 write outstanding, and answers the writes of one ID in issue order. These are
-AXI rules, so nothing beyond AXI is asked of DRAM, and a reset of the block
-must also end the writes outstanding in DRAM. A dropped response breaks no
-rule of the block, but its ID keeps a write owed until reset and is not used
-again. A count also stays at three once it gets there. When every ID has a
-write owed, the next write takes an ID that has one, and it then fails by
-timeout unless the writes ahead of it are answered first.
+AXI rules, so nothing beyond AXI is asked of DRAM. A reset of the block must
+also end the writes outstanding in DRAM, because the counts start again at
+zero.
+
+A dropped response cannot be told from a late one, so it breaks no rule of
+the block, but its ID keeps a write owed until reset and is not used again.
+When every ID has a write owed, the next write takes one of them in turn, and
+it then fails by timeout unless the writes ahead of it are answered first. A
+count that reaches three stays there until reset, and a write on such an ID
+can only time out.
 
 Registers
 ---------
