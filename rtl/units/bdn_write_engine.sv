@@ -476,8 +476,8 @@ module bdn_write_engine
     end
   end
 
-  // Owed writes per ID. A count of three stays, because a dropped response
-  // would otherwise let a late one be taken for a newer write.
+  // Owed writes per ID. A count of three stays there until reset, because
+  // the true count above it is not known.
   assign response_valid  = m_axi_bvalid && m_axi_bready;
   assign response_single = (32'(m_axi_bid) < IDS) && (id_owed_q[m_axi_bid] == 2'd1);
 

@@ -249,8 +249,7 @@ module bdn_write_engine_tracker
   end
 
   // Attempt and its ID. Once a later write takes the same ID, a response that
-  // looks single may be that write's, and ours may have gone unnoticed behind
-  // a dropped one, so the attempt can then only time out.
+  // looks single may be that write's, so the attempt can then only time out.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       attempt_id_q <= '0;
