@@ -17,10 +17,12 @@ motion-search pattern. Burst gaps come from a Markov-modulated ON-OFF source
 whose gap lengths are drawn from alias tables built by Walker's method, as in
 the traffic source of the reference *ATM layer performance measurement by FPGA
 prototyping*. The DRAM model answers after 100 to 250 cycles, reorders
-responses across IDs and interleaves read data. A collector stamps every codec
-transaction with a sequence number, a departure time and a CRC-32 of its
-expected data, and checks order, loss, duplication, data and latency on
-arrival. It reports the one-point delay variation of tile arrivals as that
+responses across IDs and interleaves read data. It checks that a valid header
+lands only after an OKAY of its own tile's record write in the same job, and
+that the second record write of a tile waits for the first one's response. A
+collector stamps every codec transaction with a sequence number, a departure
+time and a CRC-32 of its expected data, and checks order, loss, duplication,
+data and latency on arrival. It reports the one-point delay variation of tile arrivals as that
 reference defines it (section 2.3.2.1).
 
 The compressor and the decompressor have testbenches of their own, driven by
@@ -108,6 +110,21 @@ Test                    What it checks
 ``advance_queue``       Window advances with reads queued behind them
 ``intra_skip``          A skip far down a 64x2048 frame, then ring hits again,
                         with their first-beat latency
+``pause_header_row``    A read that moves the chroma window onto row 5 followed
+                        by a codec pause, in which the row's header row and the
+                        window's fills must be read, at both depths and with
+                        failing header rows
+``late_write_reuse``    Record write responses held until their write ID is
+                        issued again, answered with OKAY, with SLVERR and across
+                        a job switch, which must not be taken for the new write
+``parity_cross``        Accesses of the other parity while the frame is written,
+                        and right after it with the next job armed at the same
+                        parity, all refused with no fault record
+``shadow_rewrite``      The shadow rewritten while armed behind a running job
+``fault_log_race``      A fault log drained by the handler while 384 records
+                        stream in, with every tile read or counted as lost
+``abort_verify``        Abort while verify reads are queued, which must not be
+                        issued and whose tiles log the length cause
 ``perf_p010``           A 1920x1088 P010 frame with DRAM latency 100 to 250
 ``campaign_ci``         300 injected faults over full jobs (corrupt records and
                         headers, error, dropped and late responses, ring
@@ -153,7 +170,10 @@ abort.
 
 The check also asks that the window is filled after a long pause of the codec.
 Each read holds one of the 32 trackers for at least the case's longest DRAM
-latency, so a pause only counts when it also covers the reads at that rate.
+latency, so a pause only counts when it also covers the reads at that rate. A
+case can name the requests after which it pauses, and the check then fails when
+such a pause is too short to count, or when the header rows of the filled rows
+were not read within it.
 
 ``make campaign`` runs the full campaign of 5,000 faults and the detection
 measurement over 10,000 trials. The testbench document describes the fault
@@ -170,8 +190,11 @@ The following cases have a rule in the documents but no test or proof yet:
   (mode choice, prefix, CRC, raw and constant records as the assembler builds
   them), which needs both parameterized in tile size, and the same proof for
   tiles back to back and with more than two stall cycles.
-* A full proof of the decompressor's tile time with record load and output
-  holds, and at the 32x4 tile size.
+* The wrap of the 32-bit counter registers, which needs more than 2^32 events
+  and so is out of reach of a top-level simulation.
+* A check that a fault record dropped by the once-per-tile rule raises no
+  interrupt on its own, and an APB write (rather than a read) started in the
+  three cycles after reset.
 
 Formal
 ------
@@ -210,3 +233,72 @@ the tile that went in (``assert_round_trip``). The decompressor's checker
 times one tile at a time from the take of its row 0, or from the last cycle in
 which a record load or the output held the unit, to the last pair of its last
 row, and fails past 40 cycles.
+
+The tile time harness in ``dv/formal/decompressor_bound`` builds the lane
+parsers, the residual queues and the reconstruction lanes of the RTL, and
+steers them with its own copy of the tile issue and wavefront control of
+``bdn_decompressor``. The record bits, the sample depth and the times at which
+tiles are issued are free, at most two tiles wait per row, and rows 1 and up
+get a tile one cycle after row 0. While a record load runs, every parser may
+wait for record words in any cycle, and lane 0 may be held at the start of any
+tile as if the output slot were still in use. The harness times one tile,
+chosen freely, from the take of its row 0 or from the last hold to the last
+pair of its last row, as the checker does. Holds may last any number of
+cycles, because the count restarts at each of them, so the proofs need no
+fairness assumption on the load or the output.
+
+The proofs close by k-induction. The harness keeps its own count of the tiles
+that each row has taken and its lane has not yet finished, and asserts these
+invariants:
+
+=======================  ======================================================
+Invariant                Meaning
+=======================  ======================================================
+Pairs in place           Open tiles times the pairs of a row equal the unparsed
+                         pairs, the pair in the parser's second stage, the
+                         queued pairs and the pairs that the lane has rebuilt
+Idle parser              A parser without a tile stands at pair 0
+Queue depth              A residual queue holds at most 7 pairs
+Wavefront                Lane ``r`` stands one pair behind lane ``r - 1`` while
+                         ``wave_q[r]`` is set, and level with it otherwise
+Rows                     Open plus waiting tiles are equal in adjacent rows,
+                         apart from the tile issued to row 1 in the last cycle
+                         and a tile that lane ``r - 1`` has finished ahead of
+                         lane ``r``
+Waiting tiles            At most two per row, the tile issued in the last cycle
+                         included
+Tracked tile             Open, with fewer tiles ahead of it than are open
+Rows in step             Without holds only: row ``r`` parses what row 0 parsed
+                         one cycle before, and lane ``r`` rebuilds a pair
+                         ``r + 2`` cycles after row 0 parsed it
+=======================  ======================================================
+
+No invariant ties the count to the work that is left. The induction depth is
+the bound plus 2 instead, so every window that ends past the bound reaches back
+to the take or the hold at which the count restarted, and from there the
+solver has to find a run from any state that meets the invariants. With the
+bound one lower, every proof below fails its induction step. Every proof runs
+smtbmc with yices, and the times are for one solver process on the CI machine:
+
+======  ===============  =====  ======  ======  =========================
+Tile    Holds            Bound  Depth   Time    Bound reached
+======  ===============  =====  ======  ======  =========================
+4x2     none             4      6       3 s     cover, step 7
+4x2     load, output     10     12      5 s     cover, step 21
+32x4    none             20     22      9 s     cover, step 23
+32x4    load, output     28     30      45 s    bounded run, step 47
+======  ===============  =====  ======  ======  =========================
+
+The sample depth is a free input, so each proof holds at 8 and at 10 bits. The
+smtbmc cover does not reach the 32x4 bound with holds in reasonable time, so it
+was reached once with abc bmc3 and the bound set to 27, which fails at step
+47. That run is not part of ``make formal``. In it the timed tile is taken in
+the last cycle of a load, while lane 3 still has 11 pairs of the tile ahead to
+rebuild and its parser was held with one pair queued. Without holds the rows
+run in step, so the bound is the time that the tile's own 16 pairs take
+through the parser stages and the wavefront.
+
+Without holds the harness never runs a record load, while the decompressor
+loads every tile's record before it parses it, and that load holds the unit.
+The checker therefore has one limit, from the take or the last hold, which is
+the 32x4 bound with holds. Its value of 40 cycles is above the proved 28.

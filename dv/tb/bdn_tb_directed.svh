@@ -19,6 +19,9 @@ class bdn_tb_dram_echo extends bdn_tb_dram;
   int             echoes_sent;
   bit             quiet;
   int             late_accesses;
+  longint         abort_cycle;
+  bit             ar_was_valid;
+  bit             aw_was_valid;
 
   // Counter figures by buffer
   longint         reference_headers[$];
@@ -38,6 +41,9 @@ class bdn_tb_dram_echo extends bdn_tb_dram;
     echoes_sent = 0;
     quiet = 1'b0;
     late_accesses = 0;
+    abort_cycle = -1;
+    ar_was_valid = 1'b0;
+    aw_was_valid = 1'b0;
     sectors_written = 0;
     sectors_read = 0;
     record_reads = 0;
@@ -89,6 +95,28 @@ class bdn_tb_dram_echo extends bdn_tb_dram;
       error($sformatf(
             "%s at cycle %0d after abort_done", vif.arvalid && vif.arready ? "AR" : "AW", now));
     end
+
+    // No new request once an abort has been written. A request whose valid
+    // was already up may still complete its handshake, and requests already
+    // in the fetch pipeline get the tiering check's 64 cycles.
+    if (abort_cycle >= 0 && now > abort_cycle + 64) begin
+      if (vif.arvalid && !ar_was_valid)
+        error($sformatf(
+              "AR %010h presented at cycle %0d, %0d cycles after the abort",
+              vif.araddr,
+              now,
+              now - abort_cycle
+              ));
+      if (vif.awvalid && !aw_was_valid)
+        error($sformatf(
+              "AW %010h presented at cycle %0d, %0d cycles after the abort",
+              vif.awaddr,
+              now,
+              now - abort_cycle
+              ));
+    end
+    ar_was_valid = vif.arvalid && !vif.arready;
+    aw_was_valid = vif.awvalid && !vif.awready;
 
     // Figures for the counter registers
     if (vif.awvalid && vif.awready && is_record_slot(longint'(vif.awaddr)))
@@ -204,8 +232,8 @@ endclass
 
 class bdn_tb_directed extends bdn_tb_env;
   bdn_tb_dram_echo echo_dram;
-  int              cause_records      [16];
-  int              tolerated_tags     [ $];
+  int              cause_records        [16];
+  int              tolerated_tags       [ $];
   int              tolerated;
   bit              abort_pending;
   int              abort_reads_needed;
@@ -214,6 +242,8 @@ class bdn_tb_directed extends bdn_tb_env;
   bit              log_held;
   bit              overflow_seen;
   int              refused_writes;
+  // Record slots of the aborted job's tiles that need a verify read
+  longint          verify_slots[string];
 
   function new(virtual bdn_tb_apb_if apb_vif, virtual bdn_tb_axi_if #(32, 6, 128) codec_vif,
                virtual bdn_tb_axi_if #(40, 6, 128) dram_vif, virtual bdn_tb_reset_if reset_vif,
@@ -257,6 +287,8 @@ class bdn_tb_directed extends bdn_tb_env;
         faults++;
         cause_records[entry[27:24]]++;
         if (match_fault(entry)) continue;
+        if (late_write_fault(entry)) continue;
+        verify_cause(entry);
         if (tolerated_tag(int'(entry[23:16]))) begin
           tolerated++;
           $display(
@@ -285,6 +317,30 @@ class bdn_tb_directed extends bdn_tb_env;
     end
     apb.write(12'h00C, status);
   endtask
+
+  // A tile of an aborted job whose verify read was never issued is logged
+  // with the length cause
+  function void verify_cause(bit [31:0] entry);
+    string  key;
+    longint slot;
+    key = $sformatf("%0d/%0d/%0d/%0d", entry[23:16], entry[15], entry[14:6], entry[5:0]);
+    if (!verify_slots.exists(key)) return;
+    slot = verify_slots[key];
+    if (dram.read_bursts_at.exists(slot) && dram.read_bursts_at[slot] >= 2) begin
+      if (int'(entry[27:24]) != 2 && int'(entry[27:24]) != 3)
+        error($sformatf(
+              "tile %s logged with cause %0d after its verify read, 2 or 3 expected",
+              key,
+              entry[27:24]
+              ));
+    end else if (int'(entry[27:24]) != 2) begin
+      error($sformatf(
+            "tile %s logged with cause %0d, but its verify read was never issued", key, entry[27:24]
+            ));
+    end else begin
+      $display("[tb] tile %s logged with the length cause, its verify read not issued", key);
+    end
+  endfunction
 
   task automatic clocks(int count);
     repeat (count) @(posedge vif.clk);
@@ -362,6 +418,15 @@ class bdn_tb_directed extends bdn_tb_env;
     foreach (collector.writes[i]) collector.writes[i].resp_any = 1'b1;
     tolerated_tags.push_back(desc.reference_tag);
     tolerated_tags.push_back(desc.target_tag);
+    foreach (expected_faults[i]) begin
+      bdn_tb_fault_t fault;
+      fault = expected_faults[i];
+      if (fault.tag != desc.reference_tag || fault.cause != 3) continue;
+      for (int col = fault.col_low; col <= fault.col_high; col++)
+      verify_slots[$sformatf("%0d/%0d/%0d/%0d", fault.tag, fault.plane, fault.row, col)] =
+          cfg.set_bases[desc.reference_set][2+fault.plane] + longint'(fault.row) * 16384 +
+          longint'(col) * 256;
+    end
     for (int i = expected_faults.size() - 1; i >= 0; i--)
       if (tolerated_tag(expected_faults[i].tag)) expected_faults.delete(i);
 
@@ -381,6 +446,7 @@ class bdn_tb_directed extends bdn_tb_env;
     abort_done_seen = 1'b0;
     abort_cycle = cycle;
     apb.write(12'h004, 32'h2);
+    echo_dram.abort_cycle = cycle;
     while (!abort_done_seen) begin
       service_irq();
       if (!abort_done_seen) clocks(4);
@@ -406,6 +472,7 @@ class bdn_tb_directed extends bdn_tb_env;
     while (!echo_dram.drained()) @(posedge vif.clk);
     clocks(50);
     echo_dram.quiet = 1'b0;
+    echo_dram.abort_cycle = -1;
     codec.paused = 1'b0;
     apb.read(12'h014, value);
     $display("[tb] JOB_COUNT %0d after the abort", value);
@@ -779,8 +846,169 @@ class bdn_tb_directed extends bdn_tb_env;
             ));
   endtask
 
+
+  // Frame parity
+
+  task automatic wait_codec_quiet();
+    while (codec.aw_busy || codec.w_queue.size() > 0 || codec.ar_busy ||
+           collector.reads.size() > 0 || collector.writes.size() > 0) begin
+      service_irq();
+      @(posedge vif.clk);
+    end
+  endtask
+
+  // Cycles until REFUSED_WRITES reaches the expected count, for the report
+  task automatic refused_count_change(int limit);
+    bit [31:0] value;
+    longint    start;
+    start = cycle;
+    forever begin
+      apb.read(12'h02C, value);
+      if (value == 32'(refused_writes) || cycle - start > longint'(limit)) break;
+    end
+    $display("[tb] REFUSED_WRITES reads %0d at cycle %0d, %0d cycles after the write's response",
+             value, cycle, cycle - start + 16);
+  endtask
+
+  // A write and a read of the other parity while the frame is still being
+  // written, then the next job armed with the same parity as the running
+  // one and a write and a read of the other parity presented right after
+  // the running job's last write response. All four must be refused
+  // without a fault record, and the frames must match the model.
+  task automatic run_parity();
+    bit [31:0] status;
+    bdn_tb_job_desc first;
+    first = cfg.jobs[0];
+    setup();
+    start_job(first, 1'b1);
+
+    while (dram.write_bursts < 24) @(posedge vif.clk);
+    codec.paused = 1'b1;
+    wait_codec_quiet();
+    $display("[tb] write and read of the other parity at cycle %0d, %0d DRAM writes so far", cycle,
+             dram.write_bursts);
+    codec.probe(first.depth10, !first.frame_parity);
+    illegal_reads++;
+    refused_writes++;
+    wait_codec_quiet();
+    clocks(16);
+    expect_read(12'h02C, 32'(refused_writes), "REFUSED_WRITES after a write of the other parity");
+    refused_count_change(3000);
+    expect_read(12'h028, 32'(illegal_reads), "ILLEGAL_READS after a read of the other parity");
+    apb.read(12'h008, status);
+    if (status[2:0] != 3'b001)
+      error($sformatf("STATUS %08h after the other parity mid-frame, active expected", status));
+    codec.paused = 1'b0;
+
+    if (cfg.jobs[1].frame_parity != first.frame_parity)
+      error("the second job must have the first one's parity");
+    codec.probe_after_job = first.index;
+    start_job(cfg.jobs[1], 1'b0);
+    illegal_reads++;
+    refused_writes++;
+    finish_job(first);
+    for (int k = 1; k < cfg.jobs.size(); k++) begin
+      finish_job(cfg.jobs[k]);
+      if (k + 1 < cfg.jobs.size()) start_job(cfg.jobs[k+1], 1'b1);
+    end
+    expect_read(12'h02C, 32'(refused_writes), "REFUSED_WRITES at the end");
+    finish();
+  endtask
+
+  // Shadow rewritten while armed: a decoy descriptor is armed behind the
+  // running job and then overwritten, and the job that starts must be the
+  // one written last
+  task automatic run_shadow_rewrite();
+    bit              [31:0] status;
+    bit              [31:0] value;
+    bdn_tb_job_desc         next;
+    bdn_tb_job_desc         decoy;
+    bdn_tb_codec_job        job;
+    bdn_tb_job_stats        stats;
+    setup();
+    start_job(cfg.jobs[0], 1'b1);
+    next = cfg.jobs[1];
+    decoy = new next;
+    decoy.target_tag = (next.target_tag + 100) % 256;
+    decoy.reference_tag = (next.reference_tag + 50) % 256;
+    decoy.target_set = 7;
+    decoy.reference_set = 8;
+    decoy.width_tiles = next.width_tiles / 2;
+    decoy.window_rows[0] = 1;
+    decoy.trailing_rows[0] = 0;
+    decoy.conceal[0] = next.conceal[0] ^ 1;
+    decoy.write_timeout = next.write_timeout + 1000;
+    decoy.conceal_slverr = !next.conceal_slverr;
+    clocks(200);
+    write_descriptor(decoy);
+    apb.write(12'h004, 32'h1);
+    apb.read(12'h008, status);
+    if (status[1:0] != 2'b11)
+      error($sformatf(
+            "STATUS %08h after arming the decoy, a running job and an armed shadow expected", status
+            ));
+
+    foreach (next.faults[i]) expected_faults.push_back(next.faults[i]);
+    for (int plane = 0; plane < 2; plane++)
+      dram.watch(cfg.set_bases[next.target_set][plane], cfg.set_bases[next.target_set][2+plane],
+                 next.write_timeout);
+    write_descriptor(next);
+    trace.mark("arm", next.index, cycle);
+    apb.read(12'h008, status);
+    if (status[1:0] != 2'b11)
+      error($sformatf("STATUS %08h after rewriting the armed shadow, still armed expected", status
+            ));
+    for (int offset = 'h40; offset <= 'h7C; offset += 4) begin
+      if (offset == 'h5C) continue;
+      apb.read(12'(offset), value);
+      if (value != shadow_value(next, offset))
+        error($sformatf(
+              "shadow %03h reads %08h after the rewrite, %08h written",
+              offset,
+              value,
+              shadow_value(
+                  next, offset
+              )
+              ));
+    end
+    job = make_job(next);
+    codec.add_job(job);
+    codec.released = next.index;
+    stats = collector.job(next.index);
+    stats.latency_limit = next.check_latency_max;
+
+    finish_job(cfg.jobs[0]);
+    wait_status(32'h3, 32'h1, "rewritten job active");
+    check_active_copy(next);
+    for (int k = 1; k < cfg.jobs.size(); k++) begin
+      finish_job(cfg.jobs[k]);
+      if (k + 1 < cfg.jobs.size()) start_job(cfg.jobs[k+1], 1'b1);
+    end
+    finish();
+  endtask
+
+  // Fault log drained by the handler while records stream into it. Every
+  // faulted tile must be either read from the log or counted in
+  // FAULT_OVERFLOW, and the log must have been full at least once.
+  task automatic reconcile_log();
+    bit [31:0] overflow;
+    int        lost;
+    service_irq();
+    apb.read(12'h01C, overflow);
+    lost = expected_faults.size();
+    $display("[tb] log race: %0d records read, %0d lost to overflow, %0d expected faults not read",
+             faults, overflow, lost);
+    if (int'(overflow) != lost)
+      error($sformatf("FAULT_OVERFLOW %0d, but %0d expected faults were never read", overflow, lost
+            ));
+    if (overflow == 0) error("the fault log never overflowed, so the race was not exercised");
+    expected_faults.delete();
+    expected_overflow = int'(overflow);
+  endtask
+
   virtual task automatic final_checks();
     if (log_held) drain_held_log();
+    if (cfg.scenario == "log_race") reconcile_log();
     if (cfg.scenario == "counters" || (cfg.scenario_args.size() > 3 && cfg.scenario_args[3] != 0))
       check_counters();
     super.final_checks();
@@ -806,7 +1034,9 @@ class bdn_tb_directed extends bdn_tb_env;
         run_registers();
         run_shadow();
       end
-      "counters", "backlog", "stale": begin
+      "parity": run_parity();
+      "shadow_rewrite": run_shadow_rewrite();
+      "counters", "backlog", "stale", "log_race": begin
         setup();
         start_job(cfg.jobs[0], 1'b1);
         foreach (cfg.jobs[k]) begin

@@ -20,9 +20,11 @@ class bdn_tb_env;
   int                     allowed_faults;
   int                     illegal_reads;
   int                     expected_overflow;
-  bdn_tb_fault_t          expected_faults   [$];
+  bdn_tb_fault_t          expected_faults         [$];
   // Causes logged per "tag/plane/row/col"
-  int                     logged            [string] [$];
+  int                     logged[string]              [$];
+  // Write timeout records taken by slot, recovered ones only
+  int                     late_recovered[longint];
 
   function new(virtual bdn_tb_apb_if apb_vif, virtual bdn_tb_axi_if #(32, 6, 128) codec_vif,
                virtual bdn_tb_axi_if #(40, 6, 128) dram_vif, virtual bdn_tb_reset_if reset_vif,
@@ -347,10 +349,53 @@ class bdn_tb_env;
             "[tb] fault logged as expected at cycle %0d: plane %0d row %0d col %0d tag %0d cause %0d recovered %0d",
             cycle, entry[15], entry[14:6], entry[5:0], entry[23:16], entry[27:24], entry[28]);
         expected_faults.delete(i);
+        if (int'(entry[27:24]) >= 9 && int'(entry[27:24]) <= 11 && !entry[28])
+          first_attempt_pending(entry);
         return 1'b1;
       end
     end
     return 1'b0;
+  endfunction
+
+  // A write timeout of a tile whose write the DRAM model answered past the
+  // write timeout, or not yet, is the block's right whatever the case lists
+  function bit late_write_fault(bit [31:0] entry);
+    if (int'(entry[27:24]) != 10) return 1'b0;
+    foreach (cfg.jobs[i]) begin
+      longint slot;
+      if (cfg.jobs[i].target_tag != int'(entry[23:16])) continue;
+      slot = cfg.set_bases[cfg.jobs[i].target_set][2+int'(entry[15])] +
+          longint'(entry[14:6]) * 16384 + longint'(entry[5:0]) * 256;
+      if (dram.take_late(slot)) begin
+        if (entry[28]) late_recovered[slot] = 1;
+        $display(
+            "[tb] fault logged for a write answered past the write timeout at cycle %0d: plane %0d row %0d col %0d tag %0d recovered %0d",
+            cycle, entry[15], entry[14:6], entry[5:0], entry[23:16], entry[28]);
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // The record of a write's second failed attempt must come after its
+  // first attempt's
+  function void first_attempt_pending(bit [31:0] entry);
+    foreach (expected_faults[i]) begin
+      bdn_tb_fault_t fault;
+      fault = expected_faults[i];
+      if (int'(entry[15]) == fault.plane && int'(entry[14:6]) == fault.row &&
+          int'(entry[5:0]) >= fault.col_low && int'(entry[5:0]) <= fault.col_high &&
+          int'(entry[23:16]) == fault.tag && fault.cause >= 9 && fault.cause <= 11 &&
+          fault.recovered == 1)
+        error($sformatf(
+              "fault of the second attempt logged before the first: plane %0d row %0d col %0d tag %0d cause %0d",
+              entry[15],
+              entry[14:6],
+              entry[5:0],
+              entry[23:16],
+              entry[27:24]
+              ));
+    end
   endfunction
 
   // Injected fault of a tile, by its tag, for the error messages
@@ -375,6 +420,7 @@ class bdn_tb_env;
         key = $sformatf("t%0d/%0d/%0d/%0d", entry[23:16], entry[15], entry[14:6], entry[5:0]);
         logged[key].push_back(int'(entry[27:24]));
         if (match_fault(entry)) continue;
+        if (late_write_fault(entry)) continue;
         if (int'(entry[27:24]) == allowed_cause) begin
           allowed_faults++;
           $display("[tb] fault logged as expected: plane %0d row %0d col %0d cause %0d", entry[15],
@@ -447,7 +493,8 @@ class bdn_tb_env;
     wait_status(32'h2, 32'h0, "shadow free");
     foreach (desc.faults[i]) expected_faults.push_back(desc.faults[i]);
     for (int plane = 0; plane < 2; plane++)
-      dram.watch(cfg.set_bases[desc.target_set][plane], cfg.set_bases[desc.target_set][2+plane]);
+      dram.watch(cfg.set_bases[desc.target_set][plane], cfg.set_bases[desc.target_set][2+plane],
+                 desc.write_timeout);
     write_descriptor(desc);
     apb.write(12'h004, 32'h1);
     trace.mark("arm", desc.index, cycle);
@@ -590,6 +637,12 @@ class bdn_tb_env;
                 expected_faults[i].col_low
             )
             ));
+    foreach (dram.required_late[i])
+      if (!late_recovered.exists(dram.required_late[i]))
+        error($sformatf(
+              "record write at %010h held past the write timeout, but no recovered write_timeout record for it",
+              dram.required_late[i]
+              ));
     apb.read(12'h028, value);
     if (value != illegal_reads)
       error($sformatf("ILLEGAL_READS %0d, %0d expected", value, illegal_reads));
