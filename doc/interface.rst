@@ -309,23 +309,27 @@ writes included, and it issues every write on an ID that has nothing owed.
 Because DRAM answers the writes of one ID in issue order, a response is taken
 for the newest write of its ID only when no earlier write of that ID is owed.
 Any other response answers an earlier write and only lowers the count. Write
-responses may come in any order across IDs and after any delay. A write that
-gets SLVERR, DECERR or no response within the write timeout is written once
-more, on a free ID if there is one.
+responses may come in any order across IDs. A write that gets SLVERR, DECERR
+or no response within the write timeout is written once more, on a free ID if
+there is one.
 
-A header reaches DRAM only after an OKAY of its tile's data write as long as
-DRAM sends at most one response per write, sends none for an ID that has no
-write outstanding, and answers the writes of one ID in issue order. These are
-AXI rules, so nothing beyond AXI is asked of DRAM. A reset of the block must
-also end the writes outstanding in DRAM, because the counts start again at
-zero.
+DRAM must answer every write within eight write timeouts of its address
+handshake or never, answer the writes of one ID in issue order, and send at
+most one response per write. Under these rules a header reaches DRAM only
+after an OKAY of its tile's data write. A response that comes later than eight
+write timeouts is outside them, and it may be taken for a newer write on the
+same ID.
 
-A dropped response cannot be told from a late one, so it breaks no rule of
-the block, but its ID keeps a write owed until reset and is not used again.
-When every ID has a write owed, the next write takes one of them in turn, and
-it then fails by timeout unless the writes ahead of it are answered first. A
-count that reaches three stays there until reset, and a write on such an ID
-can only time out.
+An ID whose newest write has been out for eight write timeouts is owed nothing
+more, so its count returns to zero and the ID goes back to the pool. The
+engine keeps one age per ID that advances once per period of the running
+job's write timeout, so the ID comes back between eight and nine write
+timeouts after its newest write. A dropped response therefore holds its ID
+only that long. When every ID has a write owed, the next write takes one of
+them in turn, and it then fails by timeout unless the writes ahead of it are
+answered first. A count goes no higher than three, and a write on an ID at
+three can only time out. A reset of the block must also end the writes
+outstanding in DRAM, because the counts start again at zero.
 
 Registers
 ---------

@@ -57,7 +57,9 @@ class bdn_tb_dram;
   int                                         late_responses;
   int                                         overlap_errors;
 
-  // Write ID traps (rule kind WT, see trap_write), one state per rule
+  // Write ID traps (rule kind WT, see trap_write), one state per rule, and
+  // the write timeouts within which DRAM answers a write or never does
+  int                                         write_reuse_periods                 = 8;
   int                                         trap_state[int];
   bdn_tb_dram_txn                             trap_held[int];
   longint                                     required_late                  [$];
@@ -236,14 +238,15 @@ class bdn_tb_dram;
     end
   endfunction
 
-  // A trap makes a write ID come back while an earlier write of that ID is
-  // still unanswered. The first write of the rule's slot (the nth) is held
-  // with the rule's response. Once it has been held for two write timeouts,
-  // the next write with the other generation of its ID is answered with
-  // SLVERR after the rule's latency, so it times out as well. When the
-  // held write's ID is issued again, the held response is sent 40 cycles
-  // after that write's data, ahead of the new write's own response as AXI
-  // orders them. Both trapped slots must log a write timeout.
+  // A trap holds the nth record write of the rule's slot with the rule's
+  // response and sends it the rule's latency after the write's address. DRAM
+  // answers a write within write_reuse_periods write timeouts or never, so the
+  // latency must lie above two write timeouts, when the block has timed the
+  // write out and retried it on another ID, and at least one timeout below
+  // that bound. Should the held write's ID be issued again first, the held
+  // response goes out 40 cycles after that write's data instead, ahead of the
+  // new write's own response as AXI orders them. The trapped slot must log a
+  // recovered write timeout.
   function void trap_write(bdn_tb_dram_txn txn, int count);
     foreach (rules[i]) begin
       bdn_tb_dram_txn held;
@@ -251,24 +254,25 @@ class bdn_tb_dram;
       if (!trap_state.exists(i)) trap_state[i] = 0;
       held = trap_held.exists(i) ? trap_held[i] : null;
       if (trap_state[i] == 0 && txn.addr == rules[i].addr && count == rules[i].nth) begin
-        txn.ready = now + 40 * (write_timeout > 0 ? longint'(write_timeout) : 64'd1000);
+        if (write_timeout == 0 || rules[i].latency <= 2 * write_timeout ||
+            rules[i].latency > (write_reuse_periods - 1) * write_timeout)
+          error($sformatf(
+                "WT rule latency %0d is outside 2 to %0d write timeouts of %0d cycles",
+                rules[i].latency,
+                write_reuse_periods - 1,
+                write_timeout
+                ));
+        txn.ready = txn.issued + longint'(rules[i].latency);
         txn.resp = 2'(rules[i].resp);
         trap_held[i] = txn;
         trap_state[i] = 1;
         required_late.push_back(txn.addr);
-        $display("[tb] dram: trap holds id %0d at %010h with resp %0d (cycle %0d)", txn.id,
-                 txn.addr, rules[i].resp, now);
-      end else if (trap_state[i] == 1 && txn.id == (held.id ^ 1) && txn.addr != held.addr &&
-                   now - held.issued >= 2 * longint'(write_timeout)) begin
-        txn.ready = now + longint'(rules[i].latency);
-        txn.resp = 2'b10;
-        trap_state[i] = 2;
-        required_late.push_back(txn.addr);
-        $display("[tb] dram: trap answers id %0d at %010h with SLVERR after %0d cycles (cycle %0d)",
-                 txn.id, txn.addr, rules[i].latency, now);
-      end else if (trap_state[i] >= 1 && trap_state[i] < 3 && txn.id == held.id && txn != held) begin
+        $display("[tb] dram: trap holds id %0d at %010h with resp %0d until cycle %0d (cycle %0d)",
+                 txn.id, txn.addr, rules[i].resp, txn.ready, now);
+      end else if (trap_state[i] == 1 && txn.id == held.id && txn != held &&
+                   held.ready > now + 40) begin
         held.ready = now + 40;
-        trap_state[i] = 3;
+        trap_state[i] = 2;
         $display(
             "[tb] dram: trap sees id %0d again at %010h (cycle %0d), the held response of %010h issued at cycle %0d goes out at cycle %0d",
             txn.id, txn.addr, now, held.addr, held.issued, held.ready);

@@ -5,9 +5,12 @@
 
 module bdn_write_engine_check
   import bdn_pkg::*;
-(
+#(
+    parameter int unsigned REUSE_PERIODS = 8
+) (
     input logic                            clk,
     input logic                            rst_n,
+    input logic          [  TIMEOUT_W-1:0] write_timeout,
     input logic                            wre_hdr_valid,
     input data_ack_t                       wre_hdr_ack,
     input logic                            hdr_wre_ready,
@@ -118,13 +121,15 @@ module bdn_write_engine_check
   assert_burst_length :
   assert property (@(posedge clk) disable iff (!rst_n) !burst_mismatch_q);
 
-  // Writes owed a response per ID in AW order. AXI answers the writes of one
-  // ID in that order, so the head of an ID's queue is the write a response
-  // answers, whatever the design makes of it.
+  // Writes owed a response per ID in AW order. DRAM answers the writes of
+  // one ID in that order, and a write not answered within REUSE_PERIODS write
+  // timeouts never is, so a response answers the oldest write of its ID that
+  // is still inside that window, whatever the design makes of it.
   typedef struct {
     logic      record;
     tile_pos_t pos;
     longint    number;
+    longint    deadline;
   } owed_write_t;
 
   localparam int unsigned TILES = 1 << $bits(tile_pos_t);
@@ -133,6 +138,8 @@ module bdn_write_engine_check
   longint aw_number_q;
   owed_write_t answered;
   logic answered_valid;
+  int answered_index;
+  longint cycle_q;
   logic response_okay;
   logic ack_valid_header;
   // OKAYs of a tile's data writes not yet used by a valid header
@@ -142,9 +149,14 @@ module bdn_write_engine_check
   logic last_okay_q[TILES];
 
   always_comb begin
-    answered_valid = m_axi_bvalid && (owed_writes[m_axi_bid].size() != 0);
-    answered = '{record: 1'b0, pos: '0, number: 0};
-    if (answered_valid) answered = owed_writes[m_axi_bid][0];
+    answered_index = 0;
+    while (answered_index < owed_writes[m_axi_bid].size() &&
+           owed_writes[m_axi_bid][answered_index].deadline < cycle_q) begin
+      answered_index++;
+    end
+    answered_valid = m_axi_bvalid && (answered_index < owed_writes[m_axi_bid].size());
+    answered = '{record: 1'b0, pos: '0, number: 0, deadline: 0};
+    if (answered_valid) answered = owed_writes[m_axi_bid][answered_index];
   end
 
   assign response_okay = answered_valid && answered.record && !m_axi_bresp_error;
@@ -160,11 +172,19 @@ module bdn_write_engine_check
         last_okay_q[tile]  <= 1'b0;
       end
       aw_number_q <= 0;
+      cycle_q <= 0;
     end else begin
-      if (answered_valid) void'(owed_writes[m_axi_bid].pop_front());
+      cycle_q <= cycle_q + 1;
+      if (answered_valid) owed_writes[m_axi_bid].delete(answered_index);
+      for (int id = 0; id < (1 << DRAM_ID_W); id++) begin
+        while (owed_writes[id].size() != 0 && owed_writes[id][0].deadline < cycle_q) begin
+          void'(owed_writes[id].pop_front());
+        end
+      end
       if (m_axi_awvalid && m_axi_awready) begin
-        owed_writes[m_axi_awid].push_back('{record: aw_record, pos: aw_pos, number: aw_number_q
-                                          });
+        owed_writes[m_axi_awid].push_back(
+            '{record: aw_record, pos: aw_pos, number: aw_number_q,
+            deadline: cycle_q + longint'(REUSE_PERIODS) * longint'(write_timeout)});
         aw_number_q <= aw_number_q + 1;
         if (aw_record) begin
           last_write_q[aw_pos] <= aw_number_q;
@@ -240,9 +260,12 @@ module bdn_write_engine_check
 
 endmodule
 
-bind bdn_write_engine bdn_write_engine_check u_write_engine_check (
+bind bdn_write_engine bdn_write_engine_check #(
+    .REUSE_PERIODS(REUSE_PERIODS)
+) u_write_engine_check (
     .clk                (clk),
     .rst_n              (rst_n),
+    .write_timeout      (job_desc.write_timeout),
     .wre_hdr_valid      (wre_hdr_valid),
     .wre_hdr_ack        (wre_hdr_ack),
     .hdr_wre_ready      (hdr_wre_ready),

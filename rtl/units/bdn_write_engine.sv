@@ -5,15 +5,18 @@
 // their own on the same channel, and their outcomes also return in order.
 // Every write takes an ID from a shared pool, and we count per ID the writes
 // still owed a response, so that a response is known to be the newest write's
-// only when nothing older is owed on its ID.
+// only when nothing older is owed on its ID. An ID whose newest write has been
+// out for REUSE_PERIODS write timeouts owes nothing more and returns to the pool.
 
 module bdn_write_engine
   import bdn_pkg::*;
 #(
     // The formal harness builds the engine smaller, the defaults give the block
-    parameter int unsigned ENTRIES    = RECORD_ENTRIES,
-    parameter int unsigned LINE_SLOTS = 4,
-    parameter int unsigned IDS        = 1 << DRAM_ID_W
+    parameter int unsigned ENTRIES       = RECORD_ENTRIES,
+    parameter int unsigned LINE_SLOTS    = 4,
+    parameter int unsigned IDS           = 1 << DRAM_ID_W,
+    // DRAM answers a write within this many write timeouts or never
+    parameter int unsigned REUSE_PERIODS = 8
 ) (
     input  logic                            clk,
     input  logic                            rst_n,
@@ -68,6 +71,8 @@ module bdn_write_engine
   localparam int unsigned BURSTS = 4;
   localparam int unsigned BEATS = 3;
   localparam int unsigned BEAT_W = WRITE_W + 1 + AXI_STRB_W + AXI_DATA_W;
+  localparam int unsigned AGE_W = $clog2(REUSE_PERIODS + 2);
+  localparam logic [AGE_W-1:0] AgeExpired = AGE_W'(REUSE_PERIODS + 1);
 
   typedef struct packed {
     logic [WRITE_W-1:0]      index;
@@ -80,6 +85,19 @@ module bdn_write_engine
     logic [AXI_STRB_W-1:0] strb;
     logic [AXI_DATA_W-1:0] data;
   } beat_t;
+
+  // Owed count of one ID in the next cycle. A count of three stays until the
+  // ID expires, because the true count above it is not known.
+  function automatic logic [1:0] owed_update(input logic [1:0] owed, input logic expired,
+                                             input logic issue, input logic response);
+    logic [1:0] base;
+    base = expired ? 2'd0 : owed;
+    if (base != 2'd3) begin
+      if (issue) base = base + 1'b1;
+      if (response && !expired && (owed != 2'd0)) base = base - 1'b1;
+    end
+    return base;
+  endfunction
 
   function automatic logic [BUFFER_ADDR_W-1:0] buffer_addr(input logic [ENTRY_W-1:0] entry,
                                                            input logic [WORD_INDEX_W-1:0] index);
@@ -111,13 +129,29 @@ module bdn_write_engine
   logic response_error;
   logic response_single;
 
-  // Writes owed a response per ID, and a free ID for the next issue
+  // Write responses, registered at the port
+  logic response_valid_q;
+  logic [DRAM_ID_W-1:0] response_id_q;
+  logic response_error_q;
+  logic response_single_q;
+  logic response_single_next;
+  logic port_id_valid;
+  logic [1:0] port_owed;
+  logic port_expired;
+
+  // Writes owed a response per ID, their age, and a free ID for the next issue
   logic [IDS-1:0][1:0] id_owed_q;
   logic [IDS-1:0][1:0] id_owed_next;
   logic [IDS-1:0] id_owed_enable;
+  logic [IDS-1:0][AGE_W-1:0] id_age_q;
+  logic [IDS-1:0] id_staged;
+  logic [IDS-1:0] id_expired;
+  logic [TIMEOUT_W-1:0] period_q;
+  logic period_tick;
   logic [DRAM_ID_W-1:0] free_id_q;
-  logic [DRAM_ID_W-1:0] free_id_next;
-  logic free_any;
+  logic [DRAM_ID_W-1:0] free_candidate;
+  logic free_found;
+  logic free_update;
   logic free_any_q;
   logic [DRAM_ID_W-1:0] spare_id_q;
 
@@ -243,7 +277,7 @@ module bdn_write_engine
         .issue_taken    (pick_load),
         .issue_id       (free_id_q),
         .response_valid (response_valid),
-        .response_id    (m_axi_bid),
+        .response_id    (response_id_q),
         .response_single(response_single),
         .response_error (response_error),
         .fault_valid    (track_fault_valid[write]),
@@ -476,34 +510,95 @@ module bdn_write_engine
     end
   end
 
-  // Owed writes per ID. A count of three stays there until reset, because
-  // the true count above it is not known.
-  assign response_valid  = m_axi_bvalid && m_axi_bready;
-  assign response_single = (32'(m_axi_bid) < IDS) && (id_owed_q[m_axi_bid] == 2'd1);
+  // Responses take a cycle at the port, so the count lookup of their ID starts
+  // the cycle before they are used. The count is the one of that next cycle.
+  assign port_id_valid = (32'(m_axi_bid) < IDS);
+  assign port_owed = port_id_valid ? id_owed_q[m_axi_bid] : 2'd0;
+  assign port_expired = port_id_valid && id_expired[m_axi_bid];
+  assign response_single_next = port_id_valid && (owed_update(
+      port_owed,
+      port_expired,
+      pick_load && (free_id_q == m_axi_bid),
+      response_valid_q && (response_id_q == m_axi_bid)
+  ) == 2'd1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      response_valid_q  <= 1'b0;
+      response_id_q     <= '0;
+      response_error_q  <= 1'b0;
+      response_single_q <= 1'b0;
+    end else begin
+      response_valid_q <= m_axi_bvalid;
+      if (m_axi_bvalid) begin
+        response_id_q     <= m_axi_bid;
+        response_error_q  <= m_axi_bresp[1];
+        response_single_q <= response_single_next;
+      end
+    end
+  end
+
+  assign response_valid = response_valid_q;
+  assign response_error = response_error_q;
+  assign response_single = response_single_q;
+
+  // Age of each ID in write timeouts since its newest write left the issue
+  // stages. The age counts whole periods of a shared timer, so an ID expires
+  // between REUSE_PERIODS and REUSE_PERIODS + 1 timeouts after that write.
+  assign period_tick = (period_q == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) period_q <= '0;
+    else period_q <= period_tick ? job_desc.write_timeout : period_q - 1'b1;
+  end
 
   always_comb begin
     for (int id = 0; id < IDS; id++) begin
-      id_owed_next[id] = id_owed_q[id];
-      if (id_owed_q[id] != 2'd3) begin
-        if (pick_load && (32'(free_id_q) == id)) id_owed_next[id] = id_owed_next[id] + 1'b1;
-        if (response_valid && (32'(m_axi_bid) == id) && (id_owed_q[id] != '0)) begin
-          id_owed_next[id] = id_owed_next[id] - 1'b1;
-        end
+      id_staged[id] = (pick_valid_q && (32'(pick_id_q) == id)) ||
+          (aw_valid_q && (32'(aw_id_q) == id));
+      id_expired[id] = (id_age_q[id] == AgeExpired) && !id_staged[id];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      id_age_q <= '0;
+    end else begin
+      for (int id = 0; id < IDS; id++) begin
+        if (id_staged[id]) id_age_q[id] <= '0;
+        else if (period_tick && (id_age_q[id] != AgeExpired)) id_age_q[id] <= id_age_q[id] + 1'b1;
       end
+    end
+  end
+
+  // Owed writes per ID
+  always_comb begin
+    for (int id = 0; id < IDS; id++) begin
+      id_owed_next[id] = owed_update(
+        id_owed_q[id],
+        id_expired[id],
+        pick_load && (32'(free_id_q) == id),
+        response_valid_q && (32'(response_id_q) == id)
+      );
       id_owed_enable[id] = (id_owed_next[id] != id_owed_q[id]);
     end
   end
 
+  // The next free ID is searched in the registered counts, and the candidate
+  // being issued is left out of the search because its count rises only at
+  // the end of the cycle. A candidate not issued stays free.
   always_comb begin
-    free_any     = 1'b0;
-    free_id_next = spare_id_q;
+    free_found     = 1'b0;
+    free_candidate = spare_id_q;
     for (int id = IDS - 1; id >= 0; id--) begin
-      if (id_owed_next[id] == '0) begin
-        free_any     = 1'b1;
-        free_id_next = DRAM_ID_W'(id);
+      if ((id_owed_q[id] == '0) && (32'(free_id_q) != id)) begin
+        free_found     = 1'b1;
+        free_candidate = DRAM_ID_W'(id);
       end
     end
   end
+
+  assign free_update = pick_load || !free_any_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -514,8 +609,10 @@ module bdn_write_engine
       for (int id = 0; id < IDS; id++) begin
         if (id_owed_enable[id]) id_owed_q[id] <= id_owed_next[id];
       end
-      free_id_q  <= free_id_next;
-      free_any_q <= free_any;
+      if (free_update) begin
+        free_id_q  <= free_candidate;
+        free_any_q <= free_found;
+      end
     end
   end
 
@@ -665,8 +762,7 @@ module bdn_write_engine
   end
 
   // Write responses
-  assign m_axi_bready   = 1'b1;
-  assign response_error = m_axi_bresp[1];
+  assign m_axi_bready = 1'b1;
 
   // Data acknowledgements leave in record order, so that the headers of a
   // row reach the header manager in codec order and fill whole lines

@@ -5,7 +5,8 @@ module bdn_write_engine_formal
   import bdn_pkg::*;
 #(
     parameter int unsigned IDS           = 4,
-    parameter int unsigned WRITE_TIMEOUT = 3
+    parameter int unsigned WRITE_TIMEOUT = 3,
+    parameter int unsigned REUSE_PERIODS = 2
 ) (
     input logic                         clk,
     input logic                         job_abort,
@@ -29,6 +30,9 @@ module bdn_write_engine_formal
   localparam logic [COUNT_W-1:0] Many = '1;
   // Records go to columns 0 and 1 of luma row 0, and column 0 is watched
   localparam logic [DRAM_ADDR_W-1:0] WatchSlot = DRAM_ADDR_W'('h2000);
+  // Cycles since the last AW of an ID, counted as far as the engine's expiry
+  localparam int unsigned AGE_LIMIT = (REUSE_PERIODS + 1) * (WRITE_TIMEOUT + 1) + 1;
+  localparam int unsigned AGE_W = $clog2(AGE_LIMIT + 1);
 
   logic rst_n;
   job_desc_t job_desc;
@@ -70,9 +74,10 @@ module bdn_write_engine_formal
   end
 
   bdn_write_engine #(
-      .ENTRIES   (ENTRIES),
-      .LINE_SLOTS(LINE_SLOTS),
-      .IDS       (IDS)
+      .ENTRIES      (ENTRIES),
+      .LINE_SLOTS   (LINE_SLOTS),
+      .IDS          (IDS),
+      .REUSE_PERIODS(REUSE_PERIODS)
   ) u_wre (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -119,15 +124,18 @@ module bdn_write_engine_formal
 
   assign rst_n = !init_q;
 
-  // Handshakes
+  // Handshakes. DRAM is taken to include the engine's response register, so
+  // a response counts when it leaves that register.
   logic aw_fire;
   logic b_fire;
+  logic b_error;
   logic ack_fire;
   logic aw_watch;
   logic ack_watch_valid;
 
   assign aw_fire = m_axi_awvalid && m_axi_awready;
-  assign b_fire = m_axi_bvalid && m_axi_bready;
+  assign b_fire = u_wre.response_valid_q;
+  assign b_error = u_wre.response_error_q;
   assign ack_fire = wre_hdr_valid && hdr_wre_ready;
   assign aw_watch = aw_fire && (m_axi_awaddr == WatchSlot);
   assign ack_watch_valid = ack_fire && (wre_hdr_ack.pos == '0) &&
@@ -139,18 +147,33 @@ module bdn_write_engine_formal
   logic [1:0] bid;
   logic [1:0] awid;
 
-  assign bid  = m_axi_bid[1:0];
+  assign bid  = u_wre.response_id_q[1:0];
   assign awid = m_axi_awid[1:0];
+
+  // DRAM may answer a write until the engine lets its ID expire, which must
+  // be at least REUSE_PERIODS write timeouts after the ID's last AW. The
+  // writes still owed then are never answered.
+  logic [IDS-1:0] expire;
+  logic [IDS-1:0][AGE_W-1:0] age_q;
+
+  always_comb begin
+    for (int id = 0; id < IDS; id++) expire[id] = u_wre.id_expired[id];
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       owed_q <= '0;
+      age_q  <= {IDS{AGE_W'(AGE_LIMIT)}};
     end else begin
       for (int id = 0; id < IDS; id++) begin
-        if (owed_q[id] != Many) begin
+        if (expire[id]) begin
+          owed_q[id] <= COUNT_W'(aw_fire && awid == 2'(id));
+        end else if (owed_q[id] != Many) begin
           owed_q[id] <= owed_q[id] + COUNT_W'(aw_fire && awid == 2'(id))
               - COUNT_W'(b_fire && bid == 2'(id));
         end
+        if (aw_fire && awid == 2'(id)) age_q[id] <= AGE_W'(1);
+        else if (32'(age_q[id]) < AGE_LIMIT) age_q[id] <= age_q[id] + 1'b1;
       end
     end
   end
@@ -182,9 +205,10 @@ module bdn_write_engine_formal
       last_ahead_q <= '0;
     end else begin
       if (b_fire && bid == last_id_q && last_state_q == LAST_OWED) begin
-        if (last_ahead_q == '0) last_state_q <= m_axi_bresp[1] ? LAST_NONE : LAST_OKAY;
+        if (last_ahead_q == '0) last_state_q <= b_error ? LAST_NONE : LAST_OKAY;
         else if (last_ahead_q != Many) last_ahead_q <= last_ahead_q - 1'b1;
       end
+      if (expire[last_id_q] && last_state_q == LAST_OWED) last_state_q <= LAST_NONE;
       if (ack_watch_valid) last_state_q <= LAST_NONE;
       if (aw_watch) begin
         last_state_q <= LAST_OWED;
@@ -203,7 +227,9 @@ module bdn_write_engine_formal
     assume (hdr_wre_line.addr[DRAM_ADDR_W-1:12] == (DRAM_ADDR_W - 12)'(1));
     if (m_axi_bvalid) begin
       assume (32'(m_axi_bid) < IDS);
-      assume (owed_q[bid] != '0);
+      assume (!expire[m_axi_bid[1:0]]);
+      assume (owed_q[m_axi_bid[1:0]] >
+              COUNT_W'(u_wre.response_valid_q && u_wre.response_id_q == m_axi_bid));
     end
   end
 
@@ -215,6 +241,12 @@ module bdn_write_engine_formal
       if (ack_watch_valid) assert (last_state_q == LAST_OKAY);
       // IDs stay in the pool
       if (m_axi_awvalid) assert (32'(m_axi_awid) < IDS);
+      // An ID expires no earlier than the contract allows
+      for (int id = 0; id < IDS; id++) begin
+        if (expire[id] && u_wre.id_owed_q[id] != '0) begin
+          assert (32'(age_q[id]) >= REUSE_PERIODS * WRITE_TIMEOUT);
+        end
+      end
     end
   end
 
@@ -235,6 +267,8 @@ module bdn_write_engine_formal
   logic [WRITES-1:0] track_ok;
   logic [WRITES-1:0] track_watch;
   logic [WRITES-1:0] track_active;
+  logic [WRITES-1:0][TIMEOUT_W-1:0] track_timer;
+  logic [WRITES-1:0] track_run;
   logic [IDS-1:0][1:0] stage_count;
 
   for (genvar write = 0; write < WRITES; write++) begin : g_view
@@ -242,6 +276,8 @@ module bdn_write_engine_formal
     assign track_id[write] = u_wre.g_tracker[write].u_tracker.attempt_id_q[
         u_wre.g_tracker[write].u_tracker.attempt_q];
     assign track_shared[write] = u_wre.g_tracker[write].u_tracker.id_shared_q;
+    assign track_timer[write] = u_wre.g_tracker[write].u_tracker.timer_q;
+    assign track_run[write] = u_wre.g_tracker[write].u_tracker.timer_run_q;
     assign track_ok[write] = u_wre.g_tracker[write].u_tracker.outcome_ok_q;
     if (write < ENTRIES) begin : g_entry
       assign track_watch[write] = (u_wre.entry_pos_q[write] == '0);
@@ -268,6 +304,32 @@ module bdn_write_engine_formal
                     (COUNT_W + 1)'(owed_q[id]) + (COUNT_W + 1)'(stage_count[id]));
       end
       assert (u_wre.free_id_q < DRAM_ID_W'(IDS));
+      if (u_wre.response_valid_q) begin
+        assert (u_wre.response_id_q < DRAM_ID_W'(IDS));
+        assert (u_wre.response_single_q == (u_wre.id_owed_q[u_wre.response_id_q[1:0]] == 2'd1));
+      end
+
+      // Expiry: the shared period timer, each ID's age in periods against the
+      // cycles since its last AW, and busy attempts that never see an expiry
+      assert (32'(u_wre.period_q) <= WRITE_TIMEOUT);
+      for (int id = 0; id < IDS; id++) begin
+        assert (32'(u_wre.id_age_q[id]) <= REUSE_PERIODS + 1);
+        if (!u_wre.id_staged[id] && u_wre.id_age_q[id] != '0) begin
+          assert (32'(age_q[id]) >= AGE_LIMIT ||
+                  32'(age_q[id]) + 32'(u_wre.period_q) >=
+                      32'(u_wre.id_age_q[id]) * (WRITE_TIMEOUT + 1) + 1);
+        end
+      end
+      for (int write = 0; write < WRITES; write++) begin
+        if (track_state[write] == TrackBusy && !track_shared[write]) begin
+          assert (track_run[write]);
+          assert (32'(track_timer[write]) <= WRITE_TIMEOUT);
+          assert (u_wre.id_age_q[track_id[write][1:0]] <= 1);
+          if (u_wre.id_age_q[track_id[write][1:0]] == 1) begin
+            assert (track_timer[write] < u_wre.period_q);
+          end
+        end
+      end
       assert (u_wre.spare_id_q < DRAM_ID_W'(IDS));
       assert (32'(last_id_q) < IDS);
       if (last_state_q == LAST_OWED && last_ahead_q == Many) begin
@@ -361,10 +423,25 @@ module bdn_write_engine_formal
     end
   end
 
+  // IDs that have expired with writes still owed
+  logic [IDS-1:0] reclaimed_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reclaimed_q <= '0;
+    end else begin
+      for (int id = 0; id < IDS; id++) begin
+        if (expire[id] && u_wre.id_owed_q[id] != '0) reclaimed_q[id] <= 1'b1;
+      end
+    end
+  end
+
   // Reachability
   always_comb begin
     if (rst_n) begin
       cover (ack_watch_valid);
+      cover (expire[0] && u_wre.id_owed_q[0] != '0);
+      cover (aw_watch && reclaimed_q[awid]);
       cover (aw_watch && ahead_at_issue != '0);
       cover (ack_watch_valid && last_id_q == 2'(IDS - 1));
     end

@@ -9,7 +9,7 @@ cover
 prove: mode prove
 prove: depth 3
 cover: mode cover
-cover: depth 24
+cover: depth 30
 
 [engines]
 smtbmc yices

@@ -69,16 +69,16 @@ known() {
 run clean_s1 +seed=1
 run clean_fast_s2 +seed=2 +gap=0 +stall=0 +records=1000
 run errors_s3 +seed=3 +error=15
-# A dropped response keeps its write ID owed until reset. About 80 drops in
-# these two runs use up the pool of 64 IDs, and later writes then time out.
-known drops_s4 "dropped responses use up the write IDs" +seed=4 +drop=10 +timeout=200
+# About 80 dropped responses in these two runs, more than the pool of 64 IDs,
+# which get their IDs back once they expire
+run drops_s4 +seed=4 +drop=10 +timeout=200
 run drops_short_s4 +seed=4 +drop=10 +timeout=200 +records=150
 run mixed_s5 +seed=5 +error=10 +drop=5 +stall=50 +timeout=150
 run rewrites_s6 +seed=6 +span=8 +records=600 +error=5
 run late_s7 +seed=7 +late=10 +timeout=200
 run raster_s8 +seed=8 +raster=1 +records=512 +gap=0 +stall=0 +invalidate=0
 run raster_errors_s9 +seed=9 +raster=1 +records=512 +error=5 +drop=3 +late=3 +timeout=150
-known abort_s10 "dropped responses use up the write IDs" +seed=10 +error=15 +drop=10 +timeout=150 \
+run abort_s10 +seed=10 +error=15 +drop=10 +timeout=150 \
   +abort_at=200
 # One record per 27 cycles on average, above the compressor's 32, with the
 # DRAM latency of the specification: the records must never wait

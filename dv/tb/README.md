@@ -114,7 +114,7 @@ on the right beat, known valids, and every valid low in reset.
 | `advance_queue` | Rows read with no gap and slow RREADY, each followed by a read of a row the advance may have retired, with one pause halfway, at 8 and 10 bits | Tiering check with reads queued behind every advance, the moved windows filled after the pause |
 | `intra_skip` | Isolated hits at the top of a 64x2048 frame, four reads far below both windows, then hits in the moved windows, at 8 and 10 bits | Ring-hit first-beat latency at most 24 cycles, 40 at the 99th percentile, rows in between never read |
 | `pause_header_row` | Four reads of chroma row 5 below a two-row chroma window, the fourth of which moves the window onto rows 4 and 5, then a 4,000-cycle codec pause and the rest of the frame. Then the same at 10 bits with a luma move onto rows 9 to 12, and at 8 bits with the header rows of luma rows 4 and 8 and chroma row 5 failing | The pause rule applies after each move (`settle_expect`), and the header rows and fills of the moved window are read within the pause |
-| `late_write_reuse` | A `WT` trap in each of three jobs, whose held response is OKAY, SLVERR, and OKAY again held across the switch into the next job, with every frame read back by the job after it | The late response is not taken for the new write: no header before its own tile's OKAY, no `write_error` record, one recovered `write_timeout` per trapped tile, DRAM images and read data as the model's |
+| `late_write_reuse` | A `WT` trap in each of three jobs, whose held response comes back four write timeouts after its address as OKAY, then as SLVERR, then six write timeouts after it as OKAY across the switch into the next job, while the codec keeps writing, with every frame read back by the job after it | The late response is ignored: no header before its own tile's OKAY, no `write_error` record, one recovered `write_timeout` per trapped tile and its retry on another ID, DRAM images and read data as the model's |
 | `parity_cross` | A write and a read of the other parity while the frame is written, then the next job armed with the running job's parity and a write and a read of the other parity presented right after the last write response | All four answered with SLVERR, no fault record, `REFUSED_WRITES` and `ILLEGAL_READS` counted within 16 cycles of the response, DRAM images as the model's |
 | `shadow_rewrite` | A decoy descriptor armed behind a running job, then the shadow rewritten with the real one while armed | `STATUS.armed` kept, the active copy and the job are the rewritten ones |
 | `fault_log_race` | Six failed header rows of a 64-tile frame, so that 384 records stream into the log while the handler drains it | Every faulted tile read from the log or counted in `FAULT_OVERFLOW`, the log full at least once, `FAULT_COUNT` per cause |
@@ -161,11 +161,13 @@ model:
 A DRAM rule can also name a header row read (`RH`), the header line of a
 miss header read or a header line write (`RM`, `WH`) or a read to send twice
 (`E`, see `stale_response`), and `nth` 0 matches every access. A `WT` rule
-sets a write ID trap on a target slot: the slot's nth record write is held
-with the rule's response, the next write with the other generation of its ID
-that comes two write timeouts later gets SLVERR after the rule's latency (so
-its entry times out too), and the held response goes out 40 cycles after the
-held write's ID is issued again. Both trapped tiles must log a recovered
+holds a late write response on a target slot: the slot's nth record write is
+answered with the rule's response at the rule's latency after its address. The
+latency must lie above two write timeouts and at most seven, inside the eight
+write timeouts within which DRAM answers a write or never (see "DRAM accesses"
+in the interface document), and a case with a latency outside that range
+fails. If the held write's ID is issued again first, the held response goes
+out 40 cycles after that write's data. The trapped tile must log a recovered
 `write_timeout` record, which the case does not list. A rule with
 `expect` adds the fault it causes (every tile of the row for `RH`, of the
 header line for `RM`) and conceals the read tiles. With `conceal_slverr` the
