@@ -129,16 +129,6 @@ module bdn_write_engine
   logic response_error;
   logic response_single;
 
-  // Write responses, registered at the port
-  logic response_valid_q;
-  logic [DRAM_ID_W-1:0] response_id_q;
-  logic response_error_q;
-  logic response_single_q;
-  logic response_single_next;
-  logic port_id_valid;
-  logic [1:0] port_owed;
-  logic port_expired;
-
   // Writes owed a response per ID, their age, and a free ID for the next issue
   logic [IDS-1:0][1:0] id_owed_q;
   logic [IDS-1:0][1:0] id_owed_next;
@@ -277,7 +267,7 @@ module bdn_write_engine
         .issue_taken    (pick_load),
         .issue_id       (free_id_q),
         .response_valid (response_valid),
-        .response_id    (response_id_q),
+        .response_id    (m_axi_bid),
         .response_single(response_single),
         .response_error (response_error),
         .fault_valid    (track_fault_valid[write]),
@@ -510,37 +500,9 @@ module bdn_write_engine
     end
   end
 
-  // Responses take a cycle at the port, so the count lookup of their ID starts
-  // the cycle before they are used. The count is the one of that next cycle.
-  assign port_id_valid = (32'(m_axi_bid) < IDS);
-  assign port_owed = port_id_valid ? id_owed_q[m_axi_bid] : 2'd0;
-  assign port_expired = port_id_valid && id_expired[m_axi_bid];
-  assign response_single_next = port_id_valid && (owed_update(
-      port_owed,
-      port_expired,
-      pick_load && (free_id_q == m_axi_bid),
-      response_valid_q && (response_id_q == m_axi_bid)
-  ) == 2'd1);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      response_valid_q  <= 1'b0;
-      response_id_q     <= '0;
-      response_error_q  <= 1'b0;
-      response_single_q <= 1'b0;
-    end else begin
-      response_valid_q <= m_axi_bvalid;
-      if (m_axi_bvalid) begin
-        response_id_q     <= m_axi_bid;
-        response_error_q  <= m_axi_bresp[1];
-        response_single_q <= response_single_next;
-      end
-    end
-  end
-
-  assign response_valid = response_valid_q;
-  assign response_error = response_error_q;
-  assign response_single = response_single_q;
+  // Responses against the owed counts
+  assign response_valid = m_axi_bvalid && m_axi_bready;
+  assign response_single = (32'(m_axi_bid) < IDS) && (id_owed_q[m_axi_bid] == 2'd1);
 
   // Age of each ID in write timeouts since its newest write left the issue
   // stages. The age counts whole periods of a shared timer, so an ID expires
@@ -578,7 +540,7 @@ module bdn_write_engine
         id_owed_q[id],
         id_expired[id],
         pick_load && (32'(free_id_q) == id),
-        response_valid_q && (32'(response_id_q) == id)
+        response_valid && (32'(m_axi_bid) == id)
       );
       id_owed_enable[id] = (id_owed_next[id] != id_owed_q[id]);
     end
@@ -762,7 +724,8 @@ module bdn_write_engine
   end
 
   // Write responses
-  assign m_axi_bready = 1'b1;
+  assign m_axi_bready   = 1'b1;
+  assign response_error = m_axi_bresp[1];
 
   // Data acknowledgements leave in record order, so that the headers of a
   // row reach the header manager in codec order and fill whole lines

@@ -124,8 +124,7 @@ module bdn_write_engine_formal
 
   assign rst_n = !init_q;
 
-  // Handshakes. DRAM is taken to include the engine's response register, so
-  // a response counts when it leaves that register.
+  // Handshakes
   logic aw_fire;
   logic b_fire;
   logic b_error;
@@ -134,8 +133,8 @@ module bdn_write_engine_formal
   logic ack_watch_valid;
 
   assign aw_fire = m_axi_awvalid && m_axi_awready;
-  assign b_fire = u_wre.response_valid_q;
-  assign b_error = u_wre.response_error_q;
+  assign b_fire = m_axi_bvalid && m_axi_bready;
+  assign b_error = m_axi_bresp[1];
   assign ack_fire = wre_hdr_valid && hdr_wre_ready;
   assign aw_watch = aw_fire && (m_axi_awaddr == WatchSlot);
   assign ack_watch_valid = ack_fire && (wre_hdr_ack.pos == '0) &&
@@ -147,7 +146,7 @@ module bdn_write_engine_formal
   logic [1:0] bid;
   logic [1:0] awid;
 
-  assign bid  = u_wre.response_id_q[1:0];
+  assign bid  = m_axi_bid[1:0];
   assign awid = m_axi_awid[1:0];
 
   // DRAM may answer a write until the engine lets its ID expire, which must
@@ -227,9 +226,8 @@ module bdn_write_engine_formal
     assume (hdr_wre_line.addr[DRAM_ADDR_W-1:12] == (DRAM_ADDR_W - 12)'(1));
     if (m_axi_bvalid) begin
       assume (32'(m_axi_bid) < IDS);
-      assume (!expire[m_axi_bid[1:0]]);
-      assume (owed_q[m_axi_bid[1:0]] >
-              COUNT_W'(u_wre.response_valid_q && u_wre.response_id_q == m_axi_bid));
+      assume (!expire[bid]);
+      assume (owed_q[bid] != '0);
     end
   end
 
@@ -304,10 +302,6 @@ module bdn_write_engine_formal
                     (COUNT_W + 1)'(owed_q[id]) + (COUNT_W + 1)'(stage_count[id]));
       end
       assert (u_wre.free_id_q < DRAM_ID_W'(IDS));
-      if (u_wre.response_valid_q) begin
-        assert (u_wre.response_id_q < DRAM_ID_W'(IDS));
-        assert (u_wre.response_single_q == (u_wre.id_owed_q[u_wre.response_id_q[1:0]] == 2'd1));
-      end
 
       // Expiry: the shared period timer, each ID's age in periods against the
       // cycles since its last AW, and busy attempts that never see an expiry
