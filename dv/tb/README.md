@@ -114,7 +114,7 @@ on the right beat, known valids, and every valid low in reset.
 | `advance_queue` | Rows read with no gap and slow RREADY, each followed by a read of a row the advance may have retired, with one pause halfway, at 8 and 10 bits | Tiering check with reads queued behind every advance, the moved windows filled after the pause |
 | `intra_skip` | Isolated hits at the top of a 64x2048 frame, four reads far below both windows, then hits in the moved windows, at 8 and 10 bits | Ring-hit first-beat latency at most 24 cycles, 40 at the 99th percentile, rows in between never read |
 | `pause_header_row` | Four reads of chroma row 5 below a two-row chroma window, the fourth of which moves the window onto rows 4 and 5, then a 4,000-cycle codec pause and the rest of the frame. Then the same at 10 bits with a luma move onto rows 9 to 12, and at 8 bits with the header rows of luma rows 4 and 8 and chroma row 5 failing | The pause rule applies after each move (`settle_expect`), and the header rows and fills of the moved window are read within the pause |
-| `late_write_reuse` | A `WT` trap in each of three jobs, whose held response comes back four write timeouts after its address as OKAY, then as SLVERR, then six write timeouts after it as OKAY across the switch into the next job, while the codec keeps writing, with every frame read back by the job after it | The late response is ignored: no header before its own tile's OKAY, no `write_error` record, one recovered `write_timeout` per trapped tile and its retry on another ID, DRAM images and read data as the model's |
+| `late_write_reuse` | A `WT` trap in each of three jobs, whose held response comes back four write timeouts after its address as OKAY, then as SLVERR, then six write timeouts after it as OKAY across the switch into the next job, while the codec keeps writing, with every frame read back by the job after it | The late response is ignored: no header before its own tile's OKAY, no `write_error` record, one recovered `write_timeout` per trapped tile, DRAM images and read data as the model's |
 | `parity_cross` | A write and a read of the other parity while the frame is written, then the next job armed with the running job's parity and a write and a read of the other parity presented right after the last write response | All four answered with SLVERR, no fault record, `REFUSED_WRITES` and `ILLEGAL_READS` counted within 16 cycles of the response, DRAM images as the model's |
 | `shadow_rewrite` | A decoy descriptor armed behind a running job, then the shadow rewritten with the real one while armed | `STATUS.armed` kept, the active copy and the job are the rewritten ones |
 | `fault_log_race` | Six failed header rows of a 64-tile frame, so that 384 records stream into the log while the handler drains it | Every faulted tile read from the log or counted in `FAULT_OVERFLOW`, the log full at least once, `FAULT_COUNT` per cause |
