@@ -1,5 +1,6 @@
 // Formal harness of the write engine, built with two record entries, two line
-// slots and a pool of at most four write IDs
+// slots, a pool of at most four write IDs and IDs that expire after two write
+// timeouts
 
 module bdn_write_engine_formal
   import bdn_pkg::*;
@@ -217,8 +218,9 @@ module bdn_write_engine_formal
     end
   end
 
-  // Environment. DRAM answers only writes it has taken, each at most once,
-  // and may drop any answer. Header lines stay in the header buffers.
+  // Environment. DRAM answers only writes it has taken, each at most once
+  // and before their ID expires, and may drop any answer. Header lines stay
+  // in the header buffers.
   always_comb begin
     assume (cmp_wre_word.pos.plane == PLANE_LUMA);
     assume (cmp_wre_word.pos.row == '0);

@@ -1,6 +1,7 @@
 # The write engine at two record entries, two line slots and four write IDs,
-# with a write timeout of 3 cycles. prove is a full proof by k-induction
-# (depth 3) over the strengthening invariants in the harness.
+# with a write timeout of 3 cycles and IDs that expire after two write
+# timeouts. prove is a full proof by k-induction (depth 3) over the
+# strengthening invariants in the harness.
 [tasks]
 prove
 cover
