@@ -69,9 +69,10 @@ known() {
 run clean_s1 +seed=1
 run clean_fast_s2 +seed=2 +gap=0 +stall=0 +records=1000
 run errors_s3 +seed=3 +error=15
-# About 80 dropped responses in these two runs, more than the pool of 64 IDs,
-# which get their IDs back once they expire
+# Dropped responses hold their write IDs until the IDs expire
 run drops_s4 +seed=4 +drop=10 +timeout=200
+# About 700 dropped responses without a reset, as in the fault campaign
+run drops_many_s16 +seed=16 +drop=30 +timeout=200 +records=1000
 run drops_short_s4 +seed=4 +drop=10 +timeout=200 +records=150
 run mixed_s5 +seed=5 +error=10 +drop=5 +stall=50 +timeout=150
 run rewrites_s6 +seed=6 +span=8 +records=600 +error=5
