@@ -316,20 +316,18 @@ there is one.
 DRAM must answer every write within eight write timeouts of its address
 handshake or never, answer the writes of one ID in issue order, and send at
 most one response per write. Under these rules a header reaches DRAM only
-after an OKAY of its tile's data write. A response that comes later than eight
-write timeouts is outside them, and it may be taken for a newer write on the
-same ID.
+after an OKAY of its tile's data write. A later response is outside these
+rules, and it may be taken for a newer write on the same ID.
 
-An ID whose newest write has been out for eight write timeouts is owed nothing
-more, so its count returns to zero and the ID goes back to the pool. The
-engine keeps one age per ID that advances once per period of the running
-job's write timeout, so the ID comes back between eight and nine write
-timeouts after its newest write. A dropped response therefore holds its ID
-only that long. When every ID has a write owed, the next write takes one of
-them in turn, and it then fails by timeout unless the writes ahead of it are
-answered first. A count goes no higher than three, and a write on an ID at
-three can only time out. A reset of the block must also end the writes
-outstanding in DRAM, because the counts start again at zero.
+An ID whose newest write has been out that long is owed nothing more, so its
+count returns to zero and the ID goes back to the pool. The engine keeps one
+age per ID that advances once per period of the running job's write timeout,
+so the ID comes back within one more write timeout. A dropped response
+therefore holds its ID only that long. When every ID has a write owed, the
+next write takes one of them in turn, and it then fails by timeout unless the
+writes ahead of it are answered first. A count goes no higher than three, and
+a write on an ID at three can only time out. A reset of the block must also
+end the writes outstanding in DRAM, because the counts start again at zero.
 
 Registers
 ---------
