@@ -3,10 +3,21 @@
 // one INCR burst each and retried once on an error or timeout. Their outcomes
 // go to the header manager in record order. Header lines take four slots of
 // their own on the same channel, and their outcomes also return in order.
+// Every write takes an ID from a shared pool, and we count per ID the writes
+// still owed a response, so that a response is known to be the newest write's
+// only when nothing older is owed on its ID. An ID whose newest write has been
+// out for REUSE_PERIODS write timeouts owes nothing more and returns to the pool.
 
 module bdn_write_engine
   import bdn_pkg::*;
-(
+#(
+    // The formal harness builds the engine smaller, the defaults give the block
+    parameter int unsigned ENTRIES       = RECORD_ENTRIES,
+    parameter int unsigned LINE_SLOTS    = 4,
+    parameter int unsigned IDS           = 1 << DRAM_ID_W,
+    // DRAM answers a write within this many write timeouts or never
+    parameter int unsigned REUSE_PERIODS = 8
+) (
     input  logic                            clk,
     input  logic                            rst_n,
     // Only the bases, the target tag and the write timeout are used
@@ -51,9 +62,8 @@ module bdn_write_engine
     output logic                            wre_job_idle
 );
 
-  localparam int unsigned ENTRIES = RECORD_ENTRIES;
-  localparam int unsigned LINE_SLOTS = 4;
-  localparam int unsigned LINE_SLOT_W = 2;
+  localparam int unsigned ENTRY_W = $clog2(ENTRIES);
+  localparam int unsigned LINE_SLOT_W = $clog2(LINE_SLOTS);
   localparam int unsigned WRITES = ENTRIES + LINE_SLOTS;
   localparam int unsigned WRITE_W = $clog2(WRITES);
   localparam int unsigned BUFFER_DEPTH = ENTRIES * MAX_WORDS;
@@ -61,6 +71,8 @@ module bdn_write_engine
   localparam int unsigned BURSTS = 4;
   localparam int unsigned BEATS = 3;
   localparam int unsigned BEAT_W = WRITE_W + 1 + AXI_STRB_W + AXI_DATA_W;
+  localparam int unsigned AGE_W = $clog2(REUSE_PERIODS + 2);
+  localparam logic [AGE_W-1:0] AgeExpired = AGE_W'(REUSE_PERIODS + 1);
 
   typedef struct packed {
     logic [WRITE_W-1:0]      index;
@@ -74,9 +86,22 @@ module bdn_write_engine
     logic [AXI_DATA_W-1:0] data;
   } beat_t;
 
-  function automatic logic [BUFFER_ADDR_W-1:0] buffer_addr(input logic [RECORD_W-1:0] entry,
+  // Owed count of one ID in the next cycle. A count of three stays until the
+  // ID expires, because the true count above it is not known.
+  function automatic logic [1:0] owed_update(input logic [1:0] owed, input logic expired,
+                                             input logic issue, input logic response);
+    logic [1:0] base;
+    base = expired ? 2'd0 : owed;
+    if (base != 2'd3) begin
+      if (issue) base = base + 1'b1;
+      if (response && !expired && (owed != 2'd0)) base = base - 1'b1;
+    end
+    return base;
+  endfunction
+
+  function automatic logic [BUFFER_ADDR_W-1:0] buffer_addr(input logic [ENTRY_W-1:0] entry,
                                                            input logic [WORD_INDEX_W-1:0] index);
-    return {1'b0, entry, 3'b000} + {2'b00, entry, 2'b00} + {4'h0, index};
+    return BUFFER_ADDR_W'({entry, 3'b000}) + BUFFER_ADDR_W'({entry, 2'b00}) + BUFFER_ADDR_W'(index);
   endfunction
 
   // Tracker interface
@@ -88,8 +113,6 @@ module bdn_write_engine
   logic [WRITES-1:0] track_burst_push;
   logic [WRITES-1:0] track_burst_done;
   logic [WRITES-1:0] track_aw_done;
-  logic [WRITES-1:0] track_response_valid;
-  logic [WRITES-1:0] track_generation;
   logic [WRITES-1:0] track_fault_valid;
   fault_cause_e [WRITES-1:0] track_fault_cause;
   logic [WRITES-1:0] track_fault_recovered;
@@ -102,7 +125,25 @@ module bdn_write_engine
   /* verilator lint_off UNUSEDSIGNAL */
   logic [WRITES-1:0] track_release;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic response_valid;
   logic response_error;
+  logic response_single;
+
+  // Writes owed a response per ID, their age, and a free ID for the next issue
+  logic [IDS-1:0][1:0] id_owed_q;
+  logic [IDS-1:0][1:0] id_owed_next;
+  logic [IDS-1:0] id_owed_enable;
+  logic [IDS-1:0][AGE_W-1:0] id_age_q;
+  logic [IDS-1:0] id_staged;
+  logic [IDS-1:0] id_expired;
+  logic [TIMEOUT_W-1:0] period_q;
+  logic period_tick;
+  logic [DRAM_ID_W-1:0] free_id_q;
+  logic [DRAM_ID_W-1:0] free_candidate;
+  logic free_found;
+  logic free_update;
+  logic free_any_q;
+  logic [DRAM_ID_W-1:0] spare_id_q;
 
   // Record entries
   tile_pos_t [ENTRIES-1:0] entry_pos_q;
@@ -117,12 +158,12 @@ module bdn_write_engine
 
   // Record fill
   logic fill_active_q;
-  logic [RECORD_W-1:0] fill_entry_q;
+  logic [ENTRY_W-1:0] fill_entry_q;
   logic [WORD_INDEX_W-1:0] fill_index_q;
-  logic [RECORD_W-1:0] free_entry;
+  logic [ENTRY_W-1:0] free_entry;
   logic any_free_entry;
   logic word_fire;
-  logic [RECORD_W-1:0] word_entry;
+  logic [ENTRY_W-1:0] word_entry;
   logic [WORD_INDEX_W-1:0] word_index;
 
   // Header line slots
@@ -150,6 +191,7 @@ module bdn_write_engine
   logic pick_load;
   logic pick_valid_q;
   logic [WRITE_W-1:0] pick_index_q;
+  logic [DRAM_ID_W-1:0] pick_id_q;
   logic [WRITE_W-1:0] grant_index;
   logic aw_load;
   logic aw_fire;
@@ -160,12 +202,11 @@ module bdn_write_engine
   logic [WORD_INDEX_W-1:0] aw_last_beat_q;
   write_event_t event_q;
   logic pick_is_line;
-  logic [RECORD_W-1:0] pick_entry;
+  logic [ENTRY_W-1:0] pick_entry;
   logic [LINE_SLOT_W-1:0] pick_line;
   tile_pos_t pick_pos;
   logic [BASE_W-1:0] pick_page;
   logic [DRAM_ADDR_W-1:0] pick_addr;
-  logic [DRAM_ID_W-1:0] pick_id;
   logic [WORD_INDEX_W-1:0] pick_last_beat;
 
   // Write data
@@ -189,7 +230,7 @@ module bdn_write_engine
 
   // Outputs to the header manager and job control
   logic ack_order_valid;
-  logic [RECORD_W-1:0] ack_order_head;
+  logic [ENTRY_W-1:0] ack_order_head;
   logic [ENTRIES-1:0] ack_grant;
   logic ack_load;
   logic ack_valid_q;
@@ -211,31 +252,33 @@ module bdn_write_engine
         .ERROR_CAUSE  (ErrorCause),
         .TIMEOUT_CAUSE(TimeoutCause)
     ) u_tracker (
-        .clk                (clk),
-        .rst_n              (rst_n),
-        .write_timeout      (job_desc.write_timeout),
-        .job_abort          (job_abort),
-        .allocate           (track_allocate[write]),
-        .start_write        (track_start_write[write]),
-        .start_skip         (track_start_skip[write]),
-        .issue_request      (track_issue_request[write]),
-        .issue_grant        (track_issue_grant[write]),
-        .burst_push         (track_burst_push[write]),
-        .burst_done         (track_burst_done[write]),
-        .aw_done            (track_aw_done[write]),
-        .response_valid     (track_response_valid[write]),
-        .response_generation(m_axi_bid[0]),
-        .response_error     (response_error),
-        .generation         (track_generation[write]),
-        .fault_valid        (track_fault_valid[write]),
-        .fault_cause        (track_fault_cause[write]),
-        .fault_recovered    (track_fault_recovered[write]),
-        .fault_taken        (track_fault_taken[write]),
-        .outcome_valid      (track_outcome_valid[write]),
-        .outcome_ok         (track_outcome_ok[write]),
-        .outcome_taken      (track_outcome_taken[write]),
-        .busy               (track_busy[write]),
-        .release_pulse      (track_release[write])
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .write_timeout  (job_desc.write_timeout),
+        .job_abort      (job_abort),
+        .allocate       (track_allocate[write]),
+        .start_write    (track_start_write[write]),
+        .start_skip     (track_start_skip[write]),
+        .issue_request  (track_issue_request[write]),
+        .issue_grant    (track_issue_grant[write]),
+        .burst_push     (track_burst_push[write]),
+        .burst_done     (track_burst_done[write]),
+        .aw_done        (track_aw_done[write]),
+        .issue_taken    (pick_load),
+        .issue_id       (free_id_q),
+        .response_valid (response_valid),
+        .response_id    (m_axi_bid),
+        .response_single(response_single),
+        .response_error (response_error),
+        .fault_valid    (track_fault_valid[write]),
+        .fault_cause    (track_fault_cause[write]),
+        .fault_recovered(track_fault_recovered[write]),
+        .fault_taken    (track_fault_taken[write]),
+        .outcome_valid  (track_outcome_valid[write]),
+        .outcome_ok     (track_outcome_ok[write]),
+        .outcome_taken  (track_outcome_taken[write]),
+        .busy           (track_busy[write]),
+        .release_pulse  (track_release[write])
     );
   end
 
@@ -245,7 +288,7 @@ module bdn_write_engine
     any_free_entry = 1'b0;
     for (int entry = ENTRIES - 1; entry >= 0; entry--) begin
       if (!track_busy[entry]) begin
-        free_entry     = RECORD_W'(entry);
+        free_entry     = ENTRY_W'(entry);
         any_free_entry = 1'b1;
       end
     end
@@ -293,7 +336,10 @@ module bdn_write_engine
     for (int entry = 0; entry < ENTRIES; entry++) begin
       entry_same_tile[entry] = track_busy[entry] && !entry_released[entry] &&
           (entry_pos_q[entry] == cmp_wre_word.pos);
-      entry_start[entry] = entry_complete_q[entry] && (entry_wait_q[entry] == '0);
+      // The entry ahead may be gone while its acknowledgement still waits
+      // for the header manager, and the data must not be written before that
+      entry_start[entry] = entry_complete_q[entry] && (entry_wait_q[entry] == '0) &&
+          !(ack_valid_q && (ack_q.pos == entry_pos_q[entry]));
     end
   end
 
@@ -323,7 +369,7 @@ module bdn_write_engine
   ) u_buffer (
       .clk         (clk),
       .read_enable (read_issue),
-      .read_addr   (buffer_addr(burst_head.index[RECORD_W-1:0], beat_index_q)),
+      .read_addr   (buffer_addr(burst_head.index[ENTRY_W-1:0], beat_index_q)),
       .read_data   (buffer_read_data),
       .write_enable(word_fire),
       .write_addr  (buffer_addr(word_entry, word_index)),
@@ -441,10 +487,101 @@ module bdn_write_engine
     end
   end
 
+  // The issue takes the free ID found in the cycle before. With none free it
+  // takes a spare in turn, and the write can then only time out or wait for
+  // the writes owed ahead of it on that ID.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_id_q  <= '0;
+      spare_id_q <= '0;
+    end else if (pick_load) begin
+      pick_id_q <= free_id_q;
+      if (!free_any_q) spare_id_q <= (32'(spare_id_q) == IDS - 1) ? '0 : spare_id_q + 1'b1;
+    end
+  end
+
+  // Responses against the owed counts
+  assign response_valid = m_axi_bvalid && m_axi_bready;
+  assign response_single = (32'(m_axi_bid) < IDS) && (id_owed_q[m_axi_bid] == 2'd1);
+
+  // Age of each ID in write timeouts since its newest write left the issue
+  // stages. The age counts whole periods of a shared timer, so an ID expires
+  // between REUSE_PERIODS and REUSE_PERIODS + 1 timeouts after that write.
+  assign period_tick = (period_q == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) period_q <= '0;
+    else period_q <= period_tick ? job_desc.write_timeout : period_q - 1'b1;
+  end
+
+  always_comb begin
+    for (int id = 0; id < IDS; id++) begin
+      id_staged[id] = (pick_valid_q && (32'(pick_id_q) == id)) ||
+          (aw_valid_q && (32'(aw_id_q) == id));
+      id_expired[id] = (id_age_q[id] == AgeExpired) && !id_staged[id];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      id_age_q <= '0;
+    end else begin
+      for (int id = 0; id < IDS; id++) begin
+        if (id_staged[id]) id_age_q[id] <= '0;
+        else if (period_tick && (id_age_q[id] != AgeExpired)) id_age_q[id] <= id_age_q[id] + 1'b1;
+      end
+    end
+  end
+
+  // Owed writes per ID
+  always_comb begin
+    for (int id = 0; id < IDS; id++) begin
+      id_owed_next[id] = owed_update(
+        id_owed_q[id],
+        id_expired[id],
+        pick_load && (32'(free_id_q) == id),
+        response_valid && (32'(m_axi_bid) == id)
+      );
+      id_owed_enable[id] = (id_owed_next[id] != id_owed_q[id]);
+    end
+  end
+
+  // The next free ID is searched in the registered counts, and the candidate
+  // being issued is left out of the search because its count rises only at
+  // the end of the cycle. A candidate not issued stays free.
+  always_comb begin
+    free_found     = 1'b0;
+    free_candidate = spare_id_q;
+    for (int id = IDS - 1; id >= 0; id--) begin
+      if ((id_owed_q[id] == '0) && (32'(free_id_q) != id)) begin
+        free_found     = 1'b1;
+        free_candidate = DRAM_ID_W'(id);
+      end
+    end
+  end
+
+  assign free_update = pick_load || !free_any_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      id_owed_q  <= '0;
+      free_id_q  <= '0;
+      free_any_q <= 1'b1;
+    end else begin
+      for (int id = 0; id < IDS; id++) begin
+        if (id_owed_enable[id]) id_owed_q[id] <= id_owed_next[id];
+      end
+      if (free_update) begin
+        free_id_q  <= free_candidate;
+        free_any_q <= free_found;
+      end
+    end
+  end
+
   // Burst address
   assign pick_is_line = (pick_index_q >= WRITE_W'(ENTRIES));
-  assign pick_entry = pick_index_q[RECORD_W-1:0];
-  assign pick_line = pick_index_q[LINE_SLOT_W-1:0];
+  assign pick_entry = pick_index_q[ENTRY_W-1:0];
+  assign pick_line = LINE_SLOT_W'(pick_index_q - WRITE_W'(ENTRIES));
   assign pick_pos = entry_pos_q[pick_entry];
   assign pick_page = job_desc.target_data_base[pick_pos.plane] +
       BASE_W'({pick_pos.row, pick_pos.col[5:4]});
@@ -452,11 +589,9 @@ module bdn_write_engine
   always_comb begin
     if (pick_is_line) begin
       pick_addr      = line_q[pick_line].addr;
-      pick_id        = {1'b1, 2'b00, pick_line, track_generation[pick_index_q]};
       pick_last_beat = '0;
     end else begin
       pick_addr      = {pick_page, pick_pos.col[3:0], 8'h00};
-      pick_id        = {1'b0, pick_entry, track_generation[pick_index_q]};
       pick_last_beat = {entry_header_q[pick_entry].sectors - 1'b1, 1'b1};
     end
   end
@@ -474,7 +609,7 @@ module bdn_write_engine
       if (aw_load || aw_fire) aw_valid_q <= aw_load;
       if (aw_load) begin
         aw_index_q     <= pick_index_q;
-        aw_id_q        <= pick_id;
+        aw_id_q        <= pick_id_q;
         aw_addr_q      <= pick_addr;
         aw_last_beat_q <= pick_last_beat;
       end
@@ -551,8 +686,8 @@ module bdn_write_engine
     beat_push_data.index = read_index_q;
     beat_push_data.last  = read_last_q;
     if (read_index_q >= WRITE_W'(ENTRIES)) begin
-      beat_push_data.strb = line_q[read_index_q[LINE_SLOT_W-1:0]].strb;
-      beat_push_data.data = line_q[read_index_q[LINE_SLOT_W-1:0]].data;
+      beat_push_data.strb = line_q[LINE_SLOT_W'(read_index_q-WRITE_W'(ENTRIES))].strb;
+      beat_push_data.data = line_q[LINE_SLOT_W'(read_index_q-WRITE_W'(ENTRIES))].data;
     end else begin
       beat_push_data.strb = '1;
       beat_push_data.data = buffer_read_data;
@@ -592,22 +727,11 @@ module bdn_write_engine
   assign m_axi_bready   = 1'b1;
   assign response_error = m_axi_bresp[1];
 
-  always_comb begin
-    track_response_valid = '0;
-    if (m_axi_bvalid) begin
-      if (!m_axi_bid[DRAM_ID_W-1]) begin
-        track_response_valid[WRITE_W'(m_axi_bid[RECORD_W:1])] = 1'b1;
-      end else if (m_axi_bid[RECORD_W:LINE_SLOT_W+1] == '0) begin
-        track_response_valid[ENTRIES+32'(m_axi_bid[LINE_SLOT_W:1])] = 1'b1;
-      end
-    end
-  end
-
   // Data acknowledgements leave in record order, so that the headers of a
   // row reach the header manager in codec order and fill whole lines
   /* verilator lint_off PINCONNECTEMPTY */
   bdn_fifo #(
-      .WIDTH(RECORD_W),
+      .WIDTH(ENTRY_W),
       .DEPTH(ENTRIES)
   ) u_ack_order (
       .clk       (clk),

@@ -1,7 +1,9 @@
 // One buffered write of the write engine, from its request to the release of
-// its entry. It counts the timeout of each attempt, retries once, and after
-// the outcome keeps the entry until every attempt has been answered or has had
-// one more timeout period, so that a late response never meets a new write.
+// its entry. It counts the timeout of each attempt and retries once. A
+// response is taken for the current attempt only when its ID matches and the
+// engine owes no earlier write on that ID. After the outcome the entry stays
+// until every timed-out attempt has been answered or has had one more timeout
+// period, which keeps the next record of the tile behind a late write.
 
 module bdn_write_engine_tracker
   import bdn_pkg::*;
@@ -21,10 +23,12 @@ module bdn_write_engine_tracker
     input  logic                         burst_push,
     input  logic                         burst_done,
     input  logic                         aw_done,
+    input  logic                         issue_taken,
+    input  logic         [DRAM_ID_W-1:0] issue_id,
     input  logic                         response_valid,
-    input  logic                         response_generation,
+    input  logic         [DRAM_ID_W-1:0] response_id,
+    input  logic                         response_single,
     input  logic                         response_error,
-    output logic                         generation,
     output logic                         fault_valid,
     output fault_cause_e                 fault_cause,
     output logic                         fault_recovered,
@@ -56,8 +60,9 @@ module bdn_write_engine_tracker
   logic timer_run_next;
   logic timer_enable;
   logic timer_expired;
-  logic generation_q;
+  logic [1:0][DRAM_ID_W-1:0] attempt_id_q;
   logic attempt_q;
+  logic id_shared_q;
   logic [1:0] owed_q;
   logic [1:0] owed_next;
   logic [1:0] burst_count_q;
@@ -71,13 +76,12 @@ module bdn_write_engine_tracker
   logic outcome_set;
   logic outcome_set_ok;
   logic active_response;
-  logic stale_response;
+  logic [1:0] stale_response;
   logic attempt_failed;
   logic retry_allowed;
   logic releasable;
 
   assign issue_request = (state_q == TRACK_REQUEST);
-  assign generation = generation_q;
   assign fault_valid = fault_valid_q;
   assign fault_cause = fault_cause_q;
   assign fault_recovered = fault_recovered_q;
@@ -87,9 +91,8 @@ module bdn_write_engine_tracker
 
   // Attempt events
   assign timer_expired = timer_run_q && (timer_q == '0);
-  assign active_response = response_valid && (state_q == TRACK_BUSY) &&
-      (response_generation == generation_q);
-  assign stale_response = response_valid && !active_response && owed_q[response_generation];
+  assign active_response = response_valid && response_single && (state_q == TRACK_BUSY) &&
+      (response_id == attempt_id_q[attempt_q]) && !id_shared_q;
   assign attempt_failed = (state_q == TRACK_BUSY) &&
       ((active_response && response_error) || (!active_response && timer_expired));
   assign retry_allowed = !attempt_q && !job_abort;
@@ -115,8 +118,10 @@ module bdn_write_engine_tracker
       timer_enable = 1'b1;
     end
 
-    // Late answers of earlier attempts
-    if (stale_response) owed_next[response_generation] = 1'b0;
+    // Late answers of timed-out attempts
+    for (int attempt = 0; attempt < 2; attempt++) begin
+      if (stale_response[attempt]) owed_next[attempt] = 1'b0;
+    end
 
     unique case (state_q)
       TRACK_IDLE, TRACK_HELD: begin
@@ -170,7 +175,7 @@ module bdn_write_engine_tracker
           timer_run_next = 1'b0;
           timer_enable   = 1'b1;
         end
-        if (!active_response && timer_expired) owed_next[generation_q] = 1'b1;
+        if (!active_response && timer_expired) owed_next[attempt_q] = 1'b1;
       end
       TRACK_RETRY: begin
         // The retry waits for the first fault record to leave, so one record
@@ -234,14 +239,28 @@ module bdn_write_engine_tracker
     end
   end
 
-  // Generation and attempt
+  // A response on the ID of a timed-out attempt ends its wait. It may belong
+  // to another write on a shared ID, which only shortens the linger.
+  always_comb begin
+    for (int attempt = 0; attempt < 2; attempt++) begin
+      stale_response[attempt] = response_valid && owed_q[attempt] &&
+          (response_id == attempt_id_q[attempt]);
+    end
+  end
+
+  // Attempt and its ID. Once a later write takes the same ID, a response that
+  // looks single may be that write's, so the attempt can then only time out.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      generation_q <= 1'b0;
+      attempt_id_q <= '0;
       attempt_q    <= 1'b0;
+      id_shared_q  <= 1'b0;
     end else begin
-      if ((state_q == TRACK_BUSY) && !active_response && timer_expired) begin
-        generation_q <= ~generation_q;
+      if ((state_q == TRACK_REQUEST) && issue_grant) begin
+        attempt_id_q[attempt_q] <= issue_id;
+        id_shared_q             <= 1'b0;
+      end else if (issue_taken && (issue_id == attempt_id_q[attempt_q])) begin
+        id_shared_q <= 1'b1;
       end
       if (start_write && ((state_q == TRACK_IDLE) || (state_q == TRACK_HELD))) begin
         attempt_q <= 1'b0;
