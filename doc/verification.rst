@@ -300,7 +300,7 @@ verify request is raised for a record that passes them
 (``assert_crc_fault_cause``, ``assert_verify_cause``). It also times one tile
 at a time from the take of its row 0, or from the last cycle in
 which a record load or the output held the unit, to the last pair of its last
-row, and fails past 40 cycles.
+row, and fails past 28 cycles.
 
 The tile time harness in ``dv/formal/decompressor_bound`` builds the lane
 parsers, the residual queues and the reconstruction lanes of the RTL, and
@@ -369,7 +369,7 @@ through the parser stages and the wavefront.
 Without holds the harness never runs a record load, while the decompressor
 loads every tile's record before it parses it, and that load holds the unit.
 The checker therefore has one limit, from the take or the last hold, which is
-the 32x4 bound with holds. Its value of 40 cycles is above the proved 28.
+the 32x4 bound with holds, 28 cycles.
 
 The read-end harness in ``dv/formal/fetch_tracker`` drives the tracker pool
 (``bdn_fetch_tracker``) through its prefetch, miss and verify request ports

@@ -143,7 +143,7 @@ module bdn_decompressor_check
   // last row, at most TILE_CYCLES_MAX cycles pass. One tile is timed at a
   // time, and the tiles still ahead of it in the wavefront are counted down
   // first. The property is the one of dv/formal/decompressor_bound.
-  localparam int unsigned TILE_CYCLES_MAX = 40;
+  localparam int unsigned TILE_CYCLES_MAX = 28;
   localparam int unsigned PAIRS = TILE_COLS / 2;
 
   logic       tile_finish;
