@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Line and branch coverage of rtl/units and rtl/lib over the CI tests.
+# Line and branch coverage of rtl/units and rtl/lib over the CI tests, and
+# the cover points of the test plan.
 # Usage: coverage.sh [report], where report merges the last run again
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -72,9 +73,12 @@ done <dv/tests/ci_tests.txt
 # Benches name sources both from the root and by absolute path, so the
 # paths are made relative before the merge to give one record per file
 count=0
+: >"$report/origins.txt"
 while read -r data; do
   count=$((count + 1))
   sed "s|$root/||g" "$data" >"$report/data/$count.dat"
+  origin=${data#"$build"/}
+  echo "$count ${origin%coverage.dat}" >>"$report/origins.txt"
 done < <(find "$build" -name '*coverage.dat' -newer "$stamp" | sort)
 [[ $count -gt 0 ]] || fail "no coverage data was written"
 echo "coverage: merging $count data files"
@@ -235,7 +239,7 @@ for number, text in enumerate(data[1:], 2):
     if kind == "branch" or (kind == "line" and fields.get("o") in arm_comments):
         arms[place] += hits
     elif kind == "user":
-        covers[(fields["f"], int(fields["l"]), fields.get("h", ""))] += hits
+        covers[(fields["f"], fields.get("o", ""))] += hits
 
 # Totals per file, after the exclusions
 files = collections.defaultdict(lambda: [0, 0, 0, 0])
@@ -328,17 +332,55 @@ for path in sorted(missed_arms, key=lambda item: -len(missed_arms[item])):
     more = len(missed_arms[path]) - 12
     print(f"  {len(missed_arms[path]):4}  {path}: {shown}{f' (+{more})' if more > 0 else ''}")
 
-# Cover properties in the bound checkers
-written = 0
-for path in sorted(pathlib.Path("rtl/check").glob("*.sv")):
-    written += len(re.findall(r"\bcover\s+property\b", path.read_text()))
+# Cover points: every labelled cover property in the testbench checkers and
+# in rtl/check must reach the data and be hit at least once. Points bound
+# into several instances count together.
+declared = {}
+for folder in ("dv/tb/checkers", "rtl/check"):
+    for path in sorted(pathlib.Path(folder).glob("*.sv")):
+        code = re.sub(r"//.*", "", path.read_text())
+        for match in re.finditer(r"(?:\b(\w+)\s*:\s*)?\bcover\s+property\b", code):
+            line = code.count("\n", 0, match.start()) + 1
+            if not match.group(1):
+                errors.append(f"{path}:{line}: cover property without a label")
+                continue
+            declared[(str(path), match.group(1))] = line
+
+origins = {}
+for text in (report / "origins.txt").read_text().splitlines():
+    number, origin = text.split(" ", 1)
+    origin = origin.rstrip("./")
+    origins[f"{number}.dat"] = origin[3:] if origin.startswith("tb/") else origin
+hit_by = collections.defaultdict(set)
+for data_file in sorted((report / "data").glob("*.dat")):
+    for text in data_file.read_text().splitlines()[1:]:
+        match = re.match(r"^C '(.*)' (\d+)$", text)
+        if not match or int(match.group(2)) == 0:
+            continue
+        fields = dict(re.findall(r"\x01([^\x02]*)\x02([^\x01]*)", match.group(1)))
+        if fields.get("t") == "user":
+            hit_by[(fields.get("f", ""), fields.get("o", ""))].add(origins.get(data_file.name, data_file.name))
+
 print()
-print(f"cover properties: {written} written in rtl/check, {len(covers)} in the data, "
-      f"{sum(1 for hits in covers.values() if hits)} hit")
-for (path, line, name), hits in sorted(covers.items()):
-    print(f"  {hits:8}  {path}:{line} {name}")
-if written and not covers:
-    errors.append("cover properties are written but none reached the data")
+print(f"cover points: {len(declared)} written, {sum(1 for key in declared if covers.get(key))} hit")
+for key in sorted(declared, key=lambda item: (item[0], declared[item])):
+    path, name = key
+    hits = covers.get(key)
+    tests = sorted(hit_by.get(key, ()))
+    shown = " ".join(tests[:4]) + (f" (+{len(tests) - 4})" if len(tests) > 4 else "")
+    print(f"  {hits if hits is not None else '-':>9}  {name:28} {shown}")
+    if hits is None:
+        errors.append(f"cover point {name} ({path}) is not in the coverage data")
+    elif hits == 0:
+        errors.append(f"cover point {name} ({path}) was never hit")
+for path, name in sorted(covers):
+    if (path, name) not in declared:
+        errors.append(f"cover point {name} in the data has no labelled source in {path}")
+
+for unit in sorted(units):
+    counts = units[unit]
+    if percent(counts[0], counts[1]) < target or percent(counts[2], counts[3]) < target:
+        print(f"note: unit {unit} is below {target:.0f}% on its own")
 
 print()
 for entry in exclusions:

@@ -34,6 +34,7 @@ verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   rtl/units/bdn_compressor_assembler.sv \
   rtl/units/bdn_compressor.sv \
   rtl/check/bdn_compressor_check.sv \
+  dv/tb/checkers/bdn_tb_cover_codec.sv \
   dv/unit/compressor/bdn_compressor_tb.sv \
   >"$build/build.log" 2>&1 || { tail -40 "$build/build.log"; exit 3; }
 
