@@ -106,6 +106,8 @@ Test                    What it checks
 ``miss_run``            Reads outside the windows only, with runs of three reads
                         below them that must not move them
 ``advance_queue``       Window advances with reads queued behind them
+``miss_burst``          Bursts of 32 tiles of rows the windows have left, so that
+                        every tile misses and the miss buffer fills
 ``intra_skip``          A skip far down a 64x2048 frame, then ring hits again,
                         with their first-beat latency
 ``perf_p010``           A 1920x1088 P010 frame with DRAM latency 100 to 250
@@ -160,6 +162,102 @@ measurement over 10,000 trials. The testbench document describes the fault
 kinds and checks.
 
 Unit runs are listed by their benches' ``run.sh`` scripts in ``dv/unit``.
+
+Coverage
+--------
+
+``make coverage`` builds every unit bench and the top-level testbench with
+Verilator's line and user coverage, runs the CI tests in those builds and
+merges the data of every run. It reports lines and branches separately, per
+file, per unit and in total, over ``rtl/units`` and ``rtl/lib``. A branch is
+one arm of an ``if`` or ``?:`` or one case item, counted once over all
+instances of its module. Both totals must reach 90%. The report lists the
+largest unhit areas and the unhit branch arms of each file, so that a gap can
+be traced to its RTL.
+
+Code that no stimulus can reach is excluded in ``dv/coverage/exclusions.txt``,
+one entry per line with its reason, and the report prints every exclusion with
+its reason and the number of points it removed. An entry that matches no
+point fails the run, so an entry that has drifted after an RTL edit is found
+at once. The run also fails when a test fails, when a run leaves no data file
+(a crash or a watchdog), when a line of the data cannot be parsed and when a
+file with procedural code has no data at all.
+
+The cover points of the test plan are ``cover property`` statements in
+``dv/tb/checkers``. ``bdn_tb_cover`` is bound into ``bdn_fbc`` and
+``bdn_tb_cover_write`` into each write tracker, and both take their signals
+from inside the units by hierarchical reference. ``bdn_tb_cover_codec`` is
+bound into the compressor, in the top-level testbench and in the compressor
+bench, because the record sizes at the raw size come from the directed tiles
+of that bench. A point bound into several instances counts the hits of all of
+them. The run fails when a cover point has no hit or does not reach the data,
+and names the point. The report gives the hits of each point and the runs that
+hit it.
+
+Each of the twelve fault causes has its own point, counted when a record of
+that cause enters the fault log (``c_cause_crc``, ``c_cause_length``,
+``c_cause_header``, ``c_cause_header_tag``, ``c_cause_ecc``,
+``c_cause_read_timeout``, ``c_cause_read_error``, ``c_cause_header_read``,
+``c_cause_write_error``, ``c_cause_write_timeout``, ``c_cause_header_write``
+and ``c_cause_partial_write``). ``fault_causes_nv12`` hits causes 1 to 4 and
+6 to 8, ``campaign_ci`` cause 5, ``write_faults_p010`` causes 9 to 11 and
+``rejected_burst`` cause 12. The other points are:
+
+===========================  ============================================  =================================
+Cover point                  What it shows                                 Hit by
+===========================  ============================================  =================================
+``c_size_at_raw_8``          An 8-bit tile whose coded size is exactly     compressor bench, ``directed_s2``
+                             the raw size of 1,088 bits, so it is stored
+                             raw
+``c_size_under_raw_8``       An 8-bit tile one bit under the raw size,     compressor bench, ``directed_s2``
+                             which stays compressed
+``c_size_at_raw_10``         The same at 10 bits, 1,344 bits               compressor bench, ``directed_s2``
+``c_size_under_raw_10``      One bit under the raw size at 10 bits         compressor bench, ``directed_s2``
+``c_escape_full_chroma_10``  An escape of the largest mapped residual      compressor bench, ``directed_s2``
+                             (1023) in interleaved chroma at 10 bits
+``c_straddle_luma``          A fill whose record runs past the end of the  ``wrap``
+                             luma region and goes on at its base
+``c_straddle_chroma``        The same in the chroma region                 ``wrap``
+``c_merge``                  A codec read of a tile whose prefetch fill    ``wrap``
+                             is in flight
+``c_abort_reads_retry``      An abort while all 32 trackers are busy and   ``abort_reads``
+                             a record write retry is pending
+``c_conceal``                A faulted tile dispatched as concealment      ``fault_causes_nv12``
+                             with OKAY
+``c_conceal_slverr``         A faulted tile dispatched as concealment      ``fault_causes_nv12``
+                             with SLVERR
+``c_verify_header``          A verify read whose CRC matches, so the       ``verify_read``
+                             header was wrong
+``c_verify_length``          A verify read whose CRC does not match, so    ``verify_read``
+                             the record was wrong
+``c_verify_failed``          A verify read that gets an error response or  ``campaign_ci``
+                             times out
+``c_retry_recovered``        A record or header line write whose second    ``late_write_response``
+                             attempt gets OKAY
+``c_retry_failed``           A write whose second attempt fails too        ``write_faults_p010``
+``c_header_invalidated``     An invalid header passed to the header        ``rejected_burst``
+                             manager, for a failed write or a rejected
+                             tile
+``c_stale_dropped``          A read response with no open read, dropped    ``stale_response``
+                             and counted in ``STALE_COUNT``
+``c_miss_buffer_full``       A miss that finds all 16 miss buffer entries  ``miss_burst``
+                             in use and waits
+``c_trackers_busy``          All 32 trackers busy                          ``abort_reads``
+``c_region_full_luma``       A fill that waits because the luma region is  ``wrap``
+                             full
+``c_region_full_chroma``     A fill that waits because the chroma region   ``wrap``
+                             is full
+``c_window_skip``            A run of reads below a window that makes it   ``intra_skip``
+                             skip forward
+``c_marker_replaced``        A retire marker that replaces the waiting     ``wrap``
+                             marker of its plane
+``c_job_switch_reads``       A job start while reads of the job before     ``job_switch_late``
+                             are still open at DRAM
+``c_reset_traffic``          A reset with traffic in the block in the two  ``reset_traffic``
+                             cycles before it
+``c_fault_log_full``         A fault record dropped and counted because    ``fault_backlog``
+                             the log is full
+===========================  ============================================  =================================
 
 Cases planned and not yet built
 -------------------------------

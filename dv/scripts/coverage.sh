@@ -166,19 +166,29 @@ else:
                     break
             where = f"function {function}"
         elif quoted:
-            # A matched line that opens a begin takes its block with it
+            # A matched line that opens a begin takes its block with it, up to
+            # the end that closes it. A closing "end else" line belongs to the
+            # next arm and stays measured.
             chosen = set()
             for line, code in enumerate(source, 1):
                 if quoted not in code:
                     continue
-                depth = 0
-                for inner, text in enumerate(source[line - 1:], line):
-                    chosen.add(inner)
-                    text = re.sub(r"//.*", "", text)
-                    depth += len(re.findall(r"\bbegin\b", text))
-                    depth -= len(re.findall(r"\bend\b", text))
+                chosen.add(line)
+                text = re.sub(r"//.*", "", code[code.index(quoted):])
+                text = re.sub(r"^\s*end\b", "", text)
+                depth = len(re.findall(r"\bbegin\b", text)) - len(re.findall(r"\bend\b", text))
+                for inner, text in enumerate(source[line:], line + 1):
                     if depth <= 0:
                         break
+                    text = re.sub(r"//.*", "", text)
+                    for token in re.finditer(r"\b(begin|end)\b", text):
+                        depth += 1 if token.group(1) == "begin" else -1
+                        if depth == 0:
+                            if not text[token.end():].strip().startswith("else"):
+                                chosen.add(inner)
+                            break
+                    else:
+                        chosen.add(inner)
             where = f'"{quoted}"'
         else:
             chosen = set(range(1, len(source) + 1))

@@ -98,6 +98,7 @@ bind bdn_fbc bdn_tb_cover u_tb_cover (
     .log_pushed        (u_job_ctrl.u_fault_log.log_pushed),
     .log_cause         (u_job_ctrl.u_fault_log.pass_record.cause),
     .log_dropped       (u_job_ctrl.u_fault_log.log_dropped),
+    .conceal_slverr_mode(job_desc.conceal_slverr),
     .dispatch_valid    (fch_dcp_valid),
     .dispatch_ready    (dcp_fch_ready),
     .dispatch          (fch_dcp_dispatch),
@@ -129,6 +130,7 @@ bind bdn_fbc bdn_tb_cover u_tb_cover (
 // answered or times out
 bind bdn_write_engine_tracker bdn_tb_cover_write u_tb_cover_write (
     .clk           (clk),
+    .rst_n         (rst_n),
     .job_abort     (job_abort),
     .retry_pending (state_q == TRACK_RETRY || (attempt_q && (state_q == TRACK_REQUEST
         || state_q == TRACK_ISSUED || state_q == TRACK_BUSY))),

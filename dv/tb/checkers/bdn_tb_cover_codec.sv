@@ -5,6 +5,7 @@ module bdn_tb_cover_codec
   import bdn_pkg::*;
 (
     input logic                                  clk,
+    input logic                                  rst_n,
     input logic                                  depth10,
     input logic                                  chroma_s1,
     input logic                                  decide,
@@ -32,15 +33,15 @@ module bdn_tb_cover_codec
   end
 
   c_size_at_raw_8 :
-  cover property (@(posedge clk) decide && !depth10 && total == raw_bits);
+  cover property (@(posedge clk) disable iff (!rst_n) decide && !depth10 && total == raw_bits);
   c_size_under_raw_8 :
-  cover property (@(posedge clk) decide && !depth10 && total == raw_bits - 1'b1);
+  cover property (@(posedge clk) disable iff (!rst_n) decide && !depth10 && total == raw_bits - 1'b1);
   c_size_at_raw_10 :
-  cover property (@(posedge clk) decide && depth10 && total == raw_bits);
+  cover property (@(posedge clk) disable iff (!rst_n) decide && depth10 && total == raw_bits);
   c_size_under_raw_10 :
-  cover property (@(posedge clk) decide && depth10 && total == raw_bits - 1'b1);
+  cover property (@(posedge clk) disable iff (!rst_n) decide && depth10 && total == raw_bits - 1'b1);
   c_escape_full_chroma_10 :
-  cover property (@(posedge clk) pair_fire && depth10 && chroma_q[1] && full_escape);
+  cover property (@(posedge clk) disable iff (!rst_n) pair_fire && depth10 && chroma_q[1] && full_escape);
 
 endmodule
 
@@ -48,6 +49,7 @@ endmodule
 // which has no bdn_fbc, counts these points too
 bind bdn_compressor bdn_tb_cover_codec u_tb_cover_codec (
     .clk      (clk),
+    .rst_n    (rst_n),
     .depth10  (job_desc.depth10),
     .chroma_s1(scan_lane_chroma_s1),
     .decide   (u_assembler.build_state_q == u_assembler.BUILD_DECIDE

@@ -99,6 +99,7 @@ on the right beat, known valids, and every valid low in reset.
 | `counters` | Two jobs with faults of four causes and a rejected burst, with interrupt handling as firmware does it | `FAULT_COUNT` per cause against the records, the refused-write and bandwidth counters against the DRAM model's figures, the tile counters against the tile requests |
 | `region_full` | A 64-sector luma region against a 16-row window while chroma prefetches freely, raster reads with pauses, then the planes swapped at 10 bits | Tiering check: no region overflow, the window's raster prefix filled after each pause |
 | `miss_run` | Reads above the advanced windows and runs of three reads below them | Every read outside the windows misses, no window skips |
+| `miss_burst` | Bursts of 32 tiles of rows that a 2048-wide frame's windows have left, two in luma and two in chroma, then the rest of the frame | Tiering check of the missed bursts. The miss buffer fills, which `make coverage` shows |
 | `advance_queue` | Rows read with no gap and slow RREADY, each followed by a read of a row the advance may have retired, with one pause halfway, at 8 and 10 bits | Tiering check with reads queued behind every advance, the moved windows filled after the pause |
 | `intra_skip` | Isolated hits at the top of a 64x2048 frame, four reads far below both windows, then hits in the moved windows, at 8 and 10 bits | Ring-hit first-beat latency at most 24 cycles, 40 at the 99th percentile, rows in between never read |
 | `perf_p010` | 1920x1088 P010 frame written at full rate, then read back at full rate | At least 3.8 samples per clock compressing and 7.2 decompressing |
