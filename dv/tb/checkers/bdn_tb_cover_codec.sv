@@ -4,15 +4,15 @@
 module bdn_tb_cover_codec
   import bdn_pkg::*;
 (
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input logic                                  depth10,
-    input logic                                  chroma_s1,
-    input logic                                  decide,
-    input logic [          LENGTH_W+2:0]         total,
-    input logic [          LENGTH_W+2:0]         raw_bits,
-    input logic                                  pair_fire,
-    input logic [TILE_ROWS-1:0][1:0]             escape,
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic                                    depth10,
+    input logic                                    chroma_s1,
+    input logic                                    decide,
+    input logic [ LENGTH_W+2:0]                    total,
+    input logic [ LENGTH_W+2:0]                    raw_bits,
+    input logic                                    pair_fire,
+    input logic [TILE_ROWS-1:0][1:0]               escape,
     input logic [TILE_ROWS-1:0][1:0][SAMPLE_W-1:0] value
 );
 
@@ -48,22 +48,22 @@ endmodule
 // Bound here rather than in bdn_tb_bind.sv, so that the compressor bench,
 // which has no bdn_fbc, counts these points too
 bind bdn_compressor bdn_tb_cover_codec u_tb_cover_codec (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .depth10  (job_desc.depth10),
+    .clk(clk),
+    .rst_n(rst_n),
+    .depth10(job_desc.depth10),
     .chroma_s1(scan_lane_chroma_s1),
     .decide   (u_assembler.build_state_q == u_assembler.BUILD_DECIDE
         && !u_assembler.build_invalidate_q && !u_assembler.scan_asm_constant),
-    .total    (u_assembler.build_total_q),
-    .raw_bits (u_assembler.raw_bits),
+    .total(u_assembler.build_total_q),
+    .raw_bits(u_assembler.raw_bits),
     .pair_fire(g_lane[0].u_lane.pair_fire),
-    .escape   ({
+    .escape({
       g_lane[3].u_lane.pair_escape,
       g_lane[2].u_lane.pair_escape,
       g_lane[1].u_lane.pair_escape,
       g_lane[0].u_lane.pair_escape
     }),
-    .value    ({
+    .value({
       g_lane[3].u_lane.pair_value[1],
       g_lane[3].u_lane.pair_value[0],
       g_lane[2].u_lane.pair_value[1],
