@@ -174,6 +174,8 @@ one arm of an ``if`` or ``?:`` or one case item, counted once over all
 instances of its module. Both totals must reach 90%. The report lists the
 largest unhit areas and the unhit branch arms of each file, so that a gap can
 be traced to its RTL.
+``bash dv/scripts/coverage.sh report`` merges the data of the last run
+again without running the tests, for example after an exclusion is added.
 
 Code that no stimulus can reach is excluded in ``dv/coverage/exclusions.txt``,
 one entry per line with its reason, and the report prints every exclusion with
@@ -192,7 +194,8 @@ bench, because the record sizes at the raw size come from the directed tiles
 of that bench. A point bound into several instances counts the hits of all of
 them. The run fails when a cover point has no hit or does not reach the data,
 and names the point. The report gives the hits of each point and the runs that
-hit it.
+hit it. Every point except ``c_reset_traffic`` counts only while the reset
+is released, because the flops start from random values.
 
 Each of the twelve fault causes has its own point, counted when a record of
 that cause enters the fault log (``c_cause_crc``, ``c_cause_length``,
