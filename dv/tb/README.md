@@ -66,6 +66,9 @@ the read path section of `doc/architecture.rst`.
 Bound checkers in `checkers/` hold the handshake rules of both AXI ports and
 of APB: valid held until ready, payload stable while stalled, WLAST and RLAST
 on the right beat, known valids, and every valid low in reset.
+The cover modules next to them (`bdn_tb_cover*.sv`) hold the cover points
+of the test plan, which `make coverage` counts (see the Coverage section of
+the verification document).
 
 ## Tests
 
