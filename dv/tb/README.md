@@ -78,6 +78,9 @@ the read path section of `doc/architecture.rst`.
 Bound checkers in `checkers/` hold the handshake rules of both AXI ports and
 of APB: valid held until ready, payload stable while stalled, WLAST and RLAST
 on the right beat, known valids, and every valid low in reset.
+The cover modules next to them (`bdn_tb_cover*.sv`) hold the cover points
+of the test plan, which `make coverage` counts (see the Coverage section of
+the verification document).
 
 ## Tests
 
@@ -111,6 +114,7 @@ on the right beat, known valids, and every valid low in reset.
 | `counters` | Two jobs with faults of four causes and a rejected burst, with interrupt handling as firmware does it | `FAULT_COUNT` per cause against the records, the refused-write and bandwidth counters against the DRAM model's figures, the tile counters against the tile requests |
 | `region_full` | A 64-sector luma region against a 16-row window while chroma prefetches freely, raster reads with pauses, then the planes swapped at 10 bits | Tiering check: no region overflow, the window's raster prefix filled after each pause |
 | `miss_run` | Reads above the advanced windows and runs of three reads below them | Every read outside the windows misses, no window skips |
+| `miss_burst` | Bursts of 32 tiles of rows that a 2048-wide frame's windows have left, two in luma and two in chroma, then the rest of the frame | Tiering check of the missed bursts. The miss buffer fills, which `make coverage` shows |
 | `advance_queue` | Rows read with no gap and slow RREADY, each followed by a read of a row the advance may have retired, with one pause halfway, at 8 and 10 bits | Tiering check with reads queued behind every advance, the moved windows filled after the pause |
 | `intra_skip` | Isolated hits at the top of a 64x2048 frame, four reads far below both windows, then hits in the moved windows, at 8 and 10 bits | Ring-hit first-beat latency at most 24 cycles, 40 at the 99th percentile, rows in between never read |
 | `pause_header_row` | Four reads of chroma row 5 below a two-row chroma window, the fourth of which moves the window onto rows 4 and 5, then a 4,000-cycle codec pause and the rest of the frame. Then the same at 10 bits with a luma move onto rows 9 to 12, and at 8 bits with the header rows of luma rows 4 and 8 and chroma row 5 failing | The pause rule applies after each move (`settle_expect`), and the header rows and fills of the moved window are read within the pause |
