@@ -9,10 +9,11 @@ JOBS ?= 4
 RTL_F := rtl/bdn_fbc.f
 CHECK_F := rtl/bdn_fbc_check.f
 
-.PHONY: ci lint test elab mutants mutants-ci coverage formal model synth pnr perf campaign tune clean
+.PHONY: ci lint test elab mutants mutants-ci coverage formal formal-ci model synth pnr perf campaign tune clean
 
-# What CI runs on every landing
-ci: lint test elab mutants-ci
+# What CI runs on every landing. The coverage run is the test run of make
+# test in a coverage build, so the tests run once.
+ci: lint elab coverage formal-ci mutants-ci
 
 lint:
 	verilator --lint-only -Wall --top-module bdn_fbc rtl/lint.vlt -f $(RTL_F)
@@ -40,6 +41,9 @@ coverage:
 
 formal:
 	bash dv/formal/run.sh
+
+formal-ci:
+	FORMAL_SET=ci bash dv/formal/run.sh
 
 model:
 	bash dv/formal/murphi/run.sh

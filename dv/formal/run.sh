@@ -1,17 +1,20 @@
 #!/usr/bin/env bash
-# Runs every SymbiYosys proof, or those of the folders named as arguments,
-# and prints one line per proof
+# Runs the SymbiYosys proofs, or those of the folders named as arguments, and
+# prints one line per proof. FORMAL_SET=ci leaves out the proofs marked long,
+# which take hours. FORMAL_JOBS proofs run side by side.
 set -u
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 build="$root/build/formal"
 limit=${FORMAL_TIMEOUT:-240}
+set_name=${FORMAL_SET:-all}
+jobs=${FORMAL_JOBS:-$(( $(nproc) / 2 > 0 ? $(nproc) / 2 : 1 ))}
 mkdir -p "$build"
 cd "$root" || exit 1
 export TMPDIR=/tmp
 
-# Proof folder, sby task, what a pass means and, where it differs from the
-# default, the time limit in seconds. The bounded proofs (bmc-N) hold for the
+# Proof folder, sby task, what a pass means, the time limit in seconds where
+# it differs from the default, and "long" for a proof left out of CI. The bounded proofs (bmc-N) hold for the
 # first N cycles after reset only, and a cover task passes when every cover
 # statement of its harness is reached. The round trip's bmc-26 takes in the
 # whole of its one tile, which is decoded by cycle 19, and bmc-28 the same
@@ -34,9 +37,9 @@ proofs=(
   "codec_roundtrip raw bmc-26"
   "codec_roundtrip constant bmc-26"
   "codec_roundtrip cover cover"
-  "codec_roundtrip units bmc-43 7200"
-  "codec_roundtrip units_hold bmc-47 9000"
-  "codec_roundtrip units_two bmc-53 14400"
+  "codec_roundtrip units bmc-43 7200 long"
+  "codec_roundtrip units_hold bmc-47 9000 long"
+  "codec_roundtrip units_two bmc-53 14400 long"
   "decompressor_bound free full"
   "decompressor_bound held full"
   "decompressor_bound free_block full"
@@ -48,18 +51,18 @@ proofs=(
   "write_engine cover cover 1200"
 )
 
-failed=0
-for entry in "${proofs[@]}"; do
-  read -r name task kind proof_limit <<<"$entry"
-  if [ $# -gt 0 ] && [[ " $* " != *" $name "* ]]; then continue; fi
-  sby_file="dv/formal/$name/$name.sby"
-  work="$build/${name}_$task"
-  log="$build/${name}_$task.log"
+# One proof, its verdict line into the results folder
+run_proof() {
+  local index=$1 name=$2 task=$3 kind=$4 proof_limit=$5
+  local sby_file="dv/formal/$name/$name.sby"
+  local work="$build/${name}_$task"
+  local log="$build/${name}_$task.log"
+  local start status rc
   start=$(date +%s)
   if ! command -v sby >/dev/null; then
     status=ERROR
   else
-    timeout "${proof_limit:-$limit}" sby -f -d "$work" "$sby_file" "$task" >"$log" 2>&1
+    timeout "$proof_limit" sby -f -d "$work" "$sby_file" "$task" >"$log" 2>&1
     rc=$?
     case $rc in
       0) status=PASS ;;
@@ -69,9 +72,36 @@ for entry in "${proofs[@]}"; do
     # An undecided or timed-out proof counts as failed
     if [ "$status" = PASS ] && ! grep -q "DONE (PASS" "$log"; then status=FAIL; fi
   fi
-  elapsed=$(($(date +%s) - start))
-  printf '%-6s %-20s %-6s %-8s %4ss  %s\n' "$status" "$name" "$task" "$kind" "$elapsed" "$log"
-  [ "$status" = PASS ] || failed=1
-done
+  printf '%-6s %-20s %-10s %-8s %5ss  %s\n' "$status" "$name" "$task" "$kind" \
+    "$(($(date +%s) - start))" "$log" >"$results/$index"
+}
 
+results="$build/results"
+rm -rf "$results"
+mkdir -p "$results"
+index=0
+for entry in "${proofs[@]}"; do
+  read -r name task kind proof_limit long <<<"$entry"
+  if [ $# -gt 0 ] && [[ " $* " != *" $name "* ]]; then continue; fi
+  [ "$set_name" = ci ] && [ "${long:-}" = long ] && continue
+  [ "$proof_limit" = long ] && proof_limit=
+  index=$((index + 1))
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n
+  done
+  run_proof "$(printf '%03d' $index)" "$name" "$task" "$kind" "${proof_limit:-$limit}" &
+done
+wait
+
+failed=0
+[ $index -gt 0 ] || { echo "formal: no proof selected"; exit 1; }
+if [ "$(find "$results" -type f | wc -l)" -ne $index ]; then
+  echo "formal: $index proofs started, $(find "$results" -type f | wc -l) verdicts"
+  failed=1
+fi
+for file in "$results"/*; do
+  line=$(cat "$file")
+  echo "$line"
+  [[ $line == PASS* ]] || failed=1
+done
 exit $failed

@@ -46,13 +46,15 @@ module bdn_tb_cover_codec
 endmodule
 
 // Bound here rather than in bdn_tb_bind.sv, so that the compressor bench,
-// which has no bdn_fbc, counts these points too
+// which has no bdn_fbc, counts these points too. The assembler's state is
+// compared with the encoding of BUILD_DECIDE (2), because Verilator cannot
+// name an enum item of a parameterized instance from a bind.
 bind bdn_compressor bdn_tb_cover_codec u_tb_cover_codec (
     .clk(clk),
     .rst_n(rst_n),
     .depth10(job_desc.depth10),
     .chroma_s1(scan_lane_chroma_s1),
-    .decide   (u_assembler.build_state_q == u_assembler.BUILD_DECIDE
+    .decide   (3'(u_assembler.build_state_q) == 3'd2
         && !u_assembler.build_invalidate_q && !u_assembler.scan_asm_constant),
     .total(u_assembler.build_total_q),
     .raw_bits(u_assembler.raw_bits),
