@@ -48,7 +48,7 @@ synth:
 	bash syn/synth.sh
 
 pnr:
-	@echo "make pnr: not set up; see the known issues in README.rst" && exit 1
+	bash syn/pnr.sh
 
 perf:
 	bash dv/scripts/run_tests.sh perf

@@ -31,5 +31,7 @@ set_output_delay -min $output_delay_min -clock clk [all_outputs]
 # output. A unit built alone sees that synchronized reset on this pin, and
 # its recovery is timed in the top-level run.
 if {[llength $reset_ports] > 0} {
+  set_input_delay -max $input_delay_max -clock clk $reset_ports
+  set_input_delay -min $input_delay_min -clock clk $reset_ports
   set_false_path -from $reset_ports
 }

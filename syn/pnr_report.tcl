@@ -1,0 +1,86 @@
+# Sign-off figures of one laid-out unit at the slow and fast corners
+
+source $::env(SCRIPTS_DIR)/load.tcl
+set stage [expr {[info exists ::env(BDN_PNR_STAGE)] ? $::env(BDN_PNR_STAGE) : "6_final"}]
+load_design $stage.odb $stage.sdc
+set_propagated_clock [all_clocks]
+set sta_recovery_removal_checks_enabled 1
+
+set report_dir $::env(REPORTS_DIR)
+set spef $::env(RESULTS_DIR)/$stage.spef
+if {[file exists $spef]} {
+  read_spef $spef
+  set parasitics spef
+} else {
+  set parasitics none
+}
+
+# Size
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set cell_count 0
+set macro_count 0
+set cell_area 0.0
+set macro_area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set area [expr {double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
+  if {[$master isBlock]} {
+    incr macro_count
+    set macro_area [expr {$macro_area + $area}]
+    continue
+  }
+  if {[$master isFiller] || [$master isEndCap] || [string match TAPCELL* [$master getName]]} {
+    continue
+  }
+  incr cell_count
+  set cell_area [expr {$cell_area + $area}]
+}
+set core [$block getCoreArea]
+set core_area [expr {double([$core dx]) * [$core dy] / ($dbu * $dbu)}]
+
+# Routed nets
+#
+# A signal net with two or more pins must carry wires. Power nets are left
+# to the PDN checks of the flow.
+set net_count 0
+set routed_count 0
+foreach net [$block getNets] {
+  if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  incr net_count
+  if {[$net getWire] ne "NULL"} {
+    incr routed_count
+  }
+}
+
+# Slack per corner
+foreach scene {WC BC} {
+  foreach delay {max min} {
+    report_checks -scenes $scene -path_delay $delay -group_path_count 1 -format json \
+      > $report_dir/bdn_pnr_${scene}_${delay}.json
+    report_checks -scenes $scene -path_delay $delay -group_path_count 3 \
+      -endpoint_path_count 1 -unique_paths_to_endpoint -fields {fanout slew cap} -digits 1 \
+      > $report_dir/bdn_pnr_${scene}_${delay}.txt
+  }
+}
+report_check_types -max_slew -max_capacitance -max_fanout -violators \
+  > $report_dir/bdn_pnr_drv.txt
+
+set summary [open $report_dir/bdn_pnr.txt w]
+puts $summary "design $::env(DESIGN_NAME)"
+puts $summary "stage $stage"
+puts $summary "parasitics $parasitics"
+puts $summary "cells $cell_count"
+puts $summary "macros $macro_count"
+puts $summary "cell_area [format %.1f $cell_area]"
+puts $summary "macro_area [format %.1f $macro_area]"
+puts $summary "core_area [format %.1f $core_area]"
+puts $summary "nets $net_count"
+puts $summary "routed_nets $routed_count"
+puts $summary "complete 1"
+close $summary
