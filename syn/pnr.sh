@@ -47,6 +47,10 @@ run_unit() {
     echo "pnr: $unit sign-off timing failed, see $log" >&2
     return 1
   fi
+  if ! bash "$repo/dv/netlist/run.sh" "$unit" final \
+    > "$work/reports/asap7/$unit/base/bdn_netlist.txt" 2>&1; then
+    echo "pnr: $unit netlist reset check failed" >&2
+  fi
   echo "pnr: $unit done $(date +%T)"
 }
 

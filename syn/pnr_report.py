@@ -68,6 +68,14 @@ def run_time(log_dir):
     return seconds
 
 
+def netlist_check(path, unit):
+    try:
+        text = path.read_text()
+    except OSError as error:
+        raise ReportError(f"{path}: {error}") from error
+    return f"PASS {unit} netlist" in text
+
+
 def unit_results(work, unit):
     reports = work / "reports" / "asap7" / unit / "base"
     logs = work / "logs" / "asap7" / unit / "base"
@@ -94,6 +102,7 @@ def unit_results(work, unit):
         "routed": int(summary["routed_nets"]),
         "drc": route_violations(logs / "5_2_route.log"),
         "seconds": run_time(logs),
+        "netlist": netlist_check(reports / "bdn_netlist.txt", unit),
     }
     for corner, name in CORNERS:
         for delay, check in (("max", "setup"), ("min", "hold")):
@@ -109,6 +118,8 @@ def failures(result):
         found.append(f"{result['nets'] - result['routed']} nets unrouted")
     if result["drc"] != 0:
         found.append(f"{result['drc']} router DRC violations")
+    if not result["netlist"]:
+        found.append("control outputs unknown after reset in the final netlist")
     for key in ("setup_slow", "hold_slow", "setup_fast", "hold_fast"):
         path = result[key]
         if path["slack"] < 0:
@@ -138,7 +149,8 @@ def main():
             f"setup {result['setup_slow']['slack']:.1f}/{result['setup_fast']['slack']:.1f} ps "
             f"hold {result['hold_slow']['slack']:.1f}/{result['hold_fast']['slack']:.1f} ps "
             f"(slow/fast) routed {result['routed']}/{result['nets']} nets "
-            f"drc {result['drc']} time {result['seconds'] / 60:.1f} min")
+            f"drc {result['drc']} netlist {'PASS' if result['netlist'] else 'FAIL'} "
+            f"time {result['seconds'] / 60:.1f} min")
         for problem in problems:
             lines.append(f"pnr: {unit}   {problem}")
     text = "\n".join(lines) + "\n"
