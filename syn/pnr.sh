@@ -47,7 +47,7 @@ run_unit() {
     echo "pnr: $unit sign-off timing failed, see $log" >&2
     return 1
   fi
-  if ! bash "$repo/dv/netlist/run.sh" "$unit" final \
+  if ! PNR_WORK="$work" bash "$repo/dv/netlist/run.sh" "$unit" final \
     > "$work/reports/asap7/$unit/base/bdn_netlist.txt" 2>&1; then
     echo "pnr: $unit netlist reset check failed" >&2
   fi
@@ -55,10 +55,15 @@ run_unit() {
 }
 
 # One unit at a time, because each flow already takes NUM_CORES
-status=0
-for unit in "${units[@]}"; do
-  run_unit "$unit" || status=1
-done
+main() {
+  local status=0
+  for unit in "${units[@]}"; do
+    run_unit "$unit" || status=1
+  done
+  python3 "$syn_dir/pnr_report.py" "$work" "${units[@]}" || status=1
+  return $status
+}
 
-python3 "$syn_dir/pnr_report.py" "$work" "${units[@]}" || status=1
-exit $status
+# Bash reads a script as it runs it, so main and exit share one line to keep
+# an edit during a long run from changing what this run does.
+main; exit $?
