@@ -277,3 +277,43 @@ Without holds the harness never runs a record load, while the decompressor
 loads every tile's record before it parses it, and that load holds the unit.
 The checker therefore has one limit, from the take or the last hold, which is
 the 32x4 bound with holds. Its value of 40 cycles is above the proved 28.
+
+Layout
+------
+
+``make pnr`` takes a unit through the stock OpenROAD flow on ASAP7 (synthesis,
+floorplan with macro placement, placement, clock tree, global and detailed
+routing, and the final report), from the same ``syn/config.mk`` and
+``syn/constraint.sdc`` as ``make synth``. The flow takes a design of up to
+40,000 cells in one piece, so the units below that size are laid out alone and
+at full size: job control, the write engine and the aperture, in that order.
+``make pnr UNIT=bdn_job_ctrl`` runs one of them. Each run starts clean, and
+``PNR_RESUME=1`` lets the flow continue from the last step it finished.
+
+The flow times the slow corner (WC, SS libraries) and the fast corner (BC, FF
+libraries) together and repairs setup and hold at both. After the final step,
+``syn/pnr_report.tcl`` reads the extracted parasitics of the routed layout with
+propagated clocks and writes the worst setup and hold path of each corner, the
+cell area and the routed nets. ``syn/pnr_report.py`` then prints one line per
+unit. A unit passes when every signal net with two or more pins has wires, the
+detailed router ends with no DRC violation, setup and hold slack are zero or
+more at both corners and the netlist reset check below passes. A missing
+report or a figure that cannot be read fails the unit.
+
+Every data port has a maximum delay of 500 ps and separate minimum delays of
+50 ps on inputs and 20 ps on outputs. The reset input carries the same input
+delays and is a false path, because inside the block it is driven by the reset
+synchronizer and its release is timed in the block's own run.
+
+Netlist reset check
+~~~~~~~~~~~~~~~~~~~
+
+``dv/netlist/run.sh <unit>`` simulates the final netlist of a laid-out unit in
+Icarus with the PDK's Verilog models of the cells. Their flops are UDPs, so
+every flop starts at X. The platform's models of the register-file macros have
+other pins than their liberty views, so ``dv/netlist/models`` holds our own,
+which give X on the read port in every cycle that follows no read. The
+testbench is generated from the netlist's port list. It holds every input at
+zero, drives reset from X to low for 8 cycles, releases it and checks the
+control outputs listed in ``dv/netlist/control_outputs.txt`` at every falling
+clock edge for 32 cycles. Data outputs with unknown bits are printed only.

@@ -55,7 +55,9 @@ def route_violations(log):
 
 
 def run_time(log_dir):
-    logs = sorted(log_dir.glob("*.log"))
+    # Flow steps only, because the make run logs of our own scripts carry
+    # no elapsed time and the .tmp logs belong to a step still running
+    logs = sorted(log for log in log_dir.glob("[0-9]*.log") if not log.name.endswith(".tmp.log"))
     if not any(log.stem == "6_report" for log in logs):
         raise ReportError(f"{log_dir}: no final report log")
     seconds = 0.0

@@ -12,7 +12,9 @@ if {[file exists $spef]} {
   read_spef $spef
   set parasitics spef
 } else {
-  set parasitics none
+  # Earlier stages are timed from placement, for a look during a run
+  estimate_parasitics -placement
+  set parasitics placement
 }
 
 # Size
