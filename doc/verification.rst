@@ -317,3 +317,45 @@ testbench is generated from the netlist's port list. It holds every input at
 zero, drives reset from X to low for 8 cycles, releases it and checks the
 control outputs listed in ``dv/netlist/control_outputs.txt`` at every falling
 clock edge for 32 cycles. Data outputs with unknown bits are printed only.
+
+Results
+~~~~~~~
+
+Job control was taken through the flow on the RTL of this branch. It has 12
+register-file macros (``fakeregfile_128x64``) for the tile bitmap, and the
+floorplan gives a core of 14,638 um2 at 43 % utilization. The figures below
+are from the flow's own reports after global routing, with parasitics
+estimated from placement, because detailed routing of this run had not ended
+when this section was written.
+
+==========================  ===================
+Figure                      ``bdn_job_ctrl``
+==========================  ===================
+Cells (without tap cells)   22,680
+Macros                      12
+Area (um2)                  2,887 cells, 3,371 macros
+Setup slack, slow corner    +574 ps
+Setup slack, fast corner    +1,066 ps
+Hold slack, slow corner     +68 ps
+Hold slack, fast corner     -12 ps
+==========================  ===================
+
+The worst hold path at the fast corner runs from the input port
+``apt_job_tile_pos`` straight to the read address of the bitmap macro. The
+input's minimum delay is counted from an ideal clock, while the macro's clock
+arrives 268 ps late through the clock tree, so the flow puts about 20 hold
+buffers on each of these address bits. The global router's own parasitics
+give no hold violation, and the final figure comes from the extracted layout.
+
+The write engine, the aperture and the units above 40,000 cells were not laid
+out. Those are the header manager (40,411 cells in the block), the ring, the
+fetch engine, the compressor and the decompressor, and the whole block was not
+laid out either.
+
+The netlist of the whole block has not been simulated. A top-level test on it
+would need the netlist of ``bdn_fbc`` from ``make synth`` (576,019 cells in its
+last run), models of the ASAP7 cells and of the six macro kinds that Verilator
+can build, and a build of the top-level testbench without the bound checkers
+and the ring fault hook, which both reach into the RTL hierarchy. The
+testbench is built with Verilator, which does not take the PDK's UDP flops,
+and the simplified flops that ORFS ships for it have no asynchronous reset.
