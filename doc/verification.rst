@@ -300,7 +300,7 @@ detailed router ends with no DRC violation, setup and hold slack are zero or
 more at both corners and the netlist reset check below passes. A missing
 report or a figure that cannot be read fails the unit.
 
-Every data port has a maximum delay of 500 ps and separate minimum delays of
+Every port other than the clock has a maximum delay of 500 ps and separate minimum delays of
 50 ps on inputs and 20 ps on outputs. The reset input carries the same input
 delays and is a false path, because inside the block it is driven by the reset
 synchronizer and its release is timed in the block's own run.
@@ -321,12 +321,15 @@ clock edge for 32 cycles. Data outputs with unknown bits are printed only.
 Results
 ~~~~~~~
 
-Job control was taken through the flow on the RTL of this branch. It has 12
+Job control was run through the flow on the RTL of this branch. It has 12
 register-file macros (``fakeregfile_128x64``) for the tile bitmap, and the
-floorplan gives a core of 14,638 um2 at 43 % utilization. The figures below
-are from the flow's own reports after global routing, with parasitics
-estimated from placement, because detailed routing of this run had not ended
-when this section was written.
+floorplan gives a core of 14,638 um2 at 43 % utilization. Synthesis to the end
+of global routing took 37 minutes with two threads on a shared machine. The
+detailed router's first pass took another 33 minutes and left 5,488
+violations, most of them end-of-line keep-out and spacing on M2, and its
+later passes had not ended when this section was written. The figures below
+are therefore from the layout after global routing, with parasitics estimated
+from placement, and the unit has no pass or fail line yet.
 
 ==========================  ===================
 Figure                      ``bdn_job_ctrl``
@@ -340,12 +343,16 @@ Hold slack, slow corner     +68 ps
 Hold slack, fast corner     -12 ps
 ==========================  ===================
 
+The synthesized netlist of job control passes the netlist reset check (15
+control outputs known from the first cycle after reset). Its ``job_desc``
+output still has unknown bits after reset, which the check prints only.
+
 The worst hold path at the fast corner runs from the input port
 ``apt_job_tile_pos`` straight to the read address of the bitmap macro. The
 input's minimum delay is counted from an ideal clock, while the macro's clock
 arrives 268 ps late through the clock tree, so the flow puts about 20 hold
 buffers on each of these address bits. The global router's own parasitics
-give no hold violation, and the final figure comes from the extracted layout.
+give no hold violation, and the final figure will come from the extracted layout.
 
 The write engine, the aperture and the units above 40,000 cells were not laid
 out. Those are the header manager (40,411 cells in the block), the ring, the
