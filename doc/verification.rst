@@ -300,10 +300,11 @@ detailed router ends with no DRC violation, setup and hold slack are zero or
 more at both corners and the netlist reset check below passes. A missing
 report or a figure that cannot be read fails the unit.
 
-Every port other than the clock has a maximum delay of 500 ps and separate minimum delays of
-50 ps on inputs and 20 ps on outputs. The reset input carries the same input
-delays and is a false path, because inside the block it is driven by the reset
-synchronizer and its release is timed in the block's own run.
+Every port other than the clock has a maximum delay of 500 ps and separate
+minimum delays of 50 ps on inputs and 20 ps on outputs. The reset input carries
+the same input delays and is a false path, because inside the block it is
+driven by the reset synchronizer and its release is timed in the block's own
+run.
 
 Netlist reset check
 ~~~~~~~~~~~~~~~~~~~
