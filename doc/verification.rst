@@ -525,3 +525,93 @@ belong to the oldest read of its tracker that has not ended
 (``read_load_issued``), a taken beat must be the tracker's current read's own
 (``read_take_owner``), and a running read must expire within its timeout
 (``read_expires``).
+
+Layout
+------
+
+``make pnr`` takes a unit through the stock OpenROAD flow on ASAP7 (synthesis,
+floorplan with macro placement, placement, clock tree, global and detailed
+routing, and the final report), from the same ``syn/config.mk`` and
+``syn/constraint.sdc`` as ``make synth``. The flow takes a design of up to
+40,000 cells in one piece, so the units below that size are laid out alone and
+at full size: job control, the write engine and the aperture, in that order.
+``make pnr UNIT=bdn_job_ctrl`` runs one of them. Each run starts clean, and
+``PNR_RESUME=1`` lets the flow continue from the last step it finished.
+
+The flow times the slow corner (WC, SS libraries) and the fast corner (BC, FF
+libraries) together and repairs setup and hold at both. After the final step,
+``syn/pnr_report.tcl`` reads the extracted parasitics of the routed layout with
+propagated clocks and writes the worst setup and hold path of each corner, the
+cell area and the routed nets. ``syn/pnr_report.py`` then prints one line per
+unit. A unit passes when every signal net with two or more pins has wires, the
+detailed router ends with no DRC violation, setup and hold slack are zero or
+more at both corners and the netlist reset check below passes. A missing
+report or a figure that cannot be read fails the unit.
+
+Every port other than the clock has a maximum delay of 500 ps and separate
+minimum delays of 50 ps on inputs and 20 ps on outputs. The reset input carries
+the same input delays and is a false path, because inside the block it is
+driven by the reset synchronizer and its release is timed in the block's own
+run.
+
+Netlist reset check
+~~~~~~~~~~~~~~~~~~~
+
+``dv/netlist/run.sh <unit>`` simulates the final netlist of a laid-out unit in
+Icarus with the PDK's Verilog models of the cells. Their flops are UDPs, so
+every flop starts at X. The platform's models of the register-file macros have
+other pins than their liberty views, so ``dv/netlist/models`` holds our own,
+which give X on the read port in every cycle that follows no read. The
+testbench is generated from the netlist's port list. It holds every input at
+zero, drives reset from X to low for 8 cycles, releases it and checks the
+control outputs listed in ``dv/netlist/control_outputs.txt`` at every falling
+clock edge for 32 cycles. Data outputs with unknown bits are printed only.
+
+Results
+~~~~~~~
+
+Job control was run through the flow on the RTL of this branch. It has 12
+register-file macros (``fakeregfile_128x64``) for the tile bitmap, and the
+floorplan gives a core of 14,638 um2 at 43 % utilization. Synthesis to the end
+of global routing took 37 minutes with two threads on a shared machine. The
+detailed router's first pass took another 33 minutes and left 5,488
+violations, most of them end-of-line keep-out and spacing on M2, and its
+later passes had not ended when this section was written. The figures below
+are therefore from the layout after global routing, with parasitics estimated
+from placement, and the unit has no pass or fail line yet.
+
+==========================  ===================
+Figure                      ``bdn_job_ctrl``
+==========================  ===================
+Cells (without tap cells)   22,680
+Macros                      12
+Area (um2)                  2,887 cells, 3,371 macros
+Setup slack, slow corner    +574 ps
+Setup slack, fast corner    +1,066 ps
+Hold slack, slow corner     +68 ps
+Hold slack, fast corner     -12 ps
+==========================  ===================
+
+The synthesized netlist of job control passes the netlist reset check (15
+control outputs known from the first cycle after reset). Its ``job_desc``
+output still has unknown bits after reset, which the check prints only.
+
+The worst hold path at the fast corner runs from the input port
+``apt_job_tile_pos`` straight to the read address of the bitmap macro. The
+input's minimum delay is counted from an ideal clock, while the macro's clock
+arrives 268 ps late through the clock tree, so the flow puts about 20 hold
+buffers on each of these address bits. The global router's own parasitics
+give no hold violation, and the final figure will come from the extracted layout.
+
+The write engine, the aperture and the units above 40,000 cells were not laid
+out. Those are the header manager (40,411 cells in the block), the ring, the
+fetch engine, the compressor and the decompressor, and the whole block was not
+laid out either.
+
+The netlist of the whole block has not been simulated. A top-level test on it
+would need the netlist of ``bdn_fbc`` from ``make synth`` (576,019 cells in its
+last run), models of the ASAP7 cells and of the six macro kinds that Verilator
+can build, and a build of the top-level testbench without the bound checkers
+and the ring fault hook, which both reach into the RTL hierarchy. The
+testbench is built with Verilator, which does not take the PDK's UDP flops,
+and the simplified flops that ORFS ships for it have no asynchronous reset.
