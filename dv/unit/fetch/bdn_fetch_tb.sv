@@ -1657,6 +1657,20 @@ module bdn_fetch_tb;
     wait (rst_n);
     if (abort_at > 0) begin
       while (cycle < abort_at) @(posedge clk);
+
+      // With +expect_waiting the abort waits, up to 2,000 cycles, for every
+      // tracker busy and a request waiting, so the case does not depend on
+      // the exact read timing
+      if ($test$plusargs("expect_waiting")) begin
+        for (int wait_cycle = 0; wait_cycle < 2000; wait_cycle++) begin
+          int waiting;
+          waiting = int'(u_dut.u_prefetch.read_valid_q);
+          for (int e = 0; e < MISS_ENTRIES; e++)
+          if (u_dut.u_miss.state_q[e] inside {3'd1, 3'd2, 3'd4}) waiting++;
+          if (u_dut.u_tracker.busy_q == '1 && waiting > 0) break;
+          @(posedge clk);
+        end
+      end
       job_abort <= 1'b1;
       abort_cycle = cycle;
       abort_busy  = 0;
