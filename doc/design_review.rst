@@ -142,9 +142,15 @@ Second review
        response, the record entry is reused, and the retry's response then
        acknowledges another tile's data.
      - High
-     - Write IDs carry a generation, and an entry and its ID are not reused
-       until every attempt has answered or one more timeout period has passed.
-     - ``late_write_response``, write engine bench ``late_s7``
+     - Each write ID counts the writes still owed a response, and a response
+       is taken for a write only when it is the only write owed on its ID. A
+       new write takes an ID with nothing owed, and an ID returns to the pool
+       eight write timeouts after its newest write, the bound within which
+       DRAM must answer. An entry is not reused until every attempt has
+       answered or one more timeout period has passed.
+     - ``late_write_response``, ``late_write_reuse``, write engine bench
+       ``late_s7``, ``held_reuse_s15``, ``drops_many_s16``, full proof of the
+       write engine
    * - S3
      - A verify read ends after the window has moved on and its row slot holds
        a new row, so the fault mark lands on a good tile.
@@ -255,3 +261,50 @@ two rows.
      - The ring index takes the prefetcher's walk into the row slots one
        cycle after its index write and forwards it to the lookup.
      - ``make synth`` (see the README), ring and fetch benches
+   * - C9
+     - A plane whose region is full holds the head of the prefetcher's one
+       lookup result queue and its lookup credits, so the other plane's walk
+       and header rows stop while the codec pauses.
+     - Medium
+     - Each plane has its own credits and result queue. Results leave in walk
+       order, and a plane whose head finds its region full gives way.
+     - ``region_full``, ``pause_header_row``, fetch bench ``pause_luma_s22``
+       to ``ring_pause_chroma_s25``
+   * - C10
+     - A stale burst of one generation overwrites the other generation's drop
+       flag, a copy right behind a read's last beat is taken while the tracker
+       still waits for it, and a read's own burst paused across its timeout
+       is taken by a later read of the tracker.
+     - High
+     - The tracker port takes beats for a read only from its AR to its last
+       beat or expiry, with a drop flag per generation, and a burst still in
+       progress at the timeout sets its flag.
+     - Read-end proof in ``make formal``, fetch bench ``echo_s22``,
+       ``ring_echo_s23``
+   * - C11
+     - A write response that comes back after its entry and ID were reused is
+       taken as the new write's OKAY (``late_write_reuse``), and with an ID
+       pool a write on a shared ID has its response taken by an older attempt
+       that still waits on the ID.
+     - High
+     - See S2. A response counts only when its ID owes exactly one write and
+       no later write shares the ID.
+     - Full proof of the write engine, write engine bench ``held_reuse_s15``,
+       ``late_write_reuse``
+   * - C12
+     - After an abort, miss entries and a waiting prefetch fill still issue
+       their reads as trackers free up, hundreds of cycles later.
+     - Medium
+     - During an abort no miss entry starts a read or a lookup, the entries
+       that still need one fail and their requests are concealed, and the
+       waiting fill is dropped.
+     - ``abort_reads``, fetch bench ``abort_full_s26``, ``ring_abort_full_s27``
+   * - C13
+     - The second whole-block synthesis fails by 1,219 ps from a ring load
+       through the fill ready and the fetch engine's index write into the
+       ring index's write forwarding.
+     - High
+     - None yet. The path must be cut in the RTL, for example by taking the
+       fill ready from registered bank state. Listed in the README's known
+       issues.
+     - ``make synth``

@@ -116,9 +116,10 @@ Test                    What it checks
                         by a codec pause, in which the row's header row and the
                         window's fills must be read, at both depths and with
                         failing header rows
-``late_write_reuse``    Record write responses held until their write ID is
-                        issued again, answered with OKAY, with SLVERR and across
-                        a job switch, which must not be taken for the new write
+``late_write_reuse``    Record write responses held for four and six write
+                        timeouts, after the write's retry and inside the eight
+                        within which DRAM answers, with OKAY, with SLVERR and
+                        across a job switch, which must be ignored
 ``parity_cross``        Accesses of the other parity while the frame is written,
                         and right after it with the next job armed at the same
                         parity, all refused with no fault record
