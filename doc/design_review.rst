@@ -111,7 +111,8 @@ First review
        more timeout period passes, and the position-seeded CRC and the header's
        frame tag catch any response that still reaches the wrong read.
      - ``read_protocol.m``, fetch bench ``lost_s7`` and ``ring_lost_s16``,
-       ``job_switch_late``, ``stale_response`` (fails, see the known issues)
+       ``job_switch_late``, ``stale_response``, read-end proof, fetch bench
+       ``echo_s22`` and ``ring_echo_s23``
 
 Second review
 -------------
