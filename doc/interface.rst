@@ -300,8 +300,9 @@ that timed out keeps its tracker busy until its late data has arrived or one
 more timeout period has passed, and data whose generation is stale is taken
 and dropped. A response whose ID names a tracker that has no read issued (for
 example a second copy of a response that arrives after the tracker was given
-a new tile and before its new read was accepted) is dropped the same way.
-Each dropped response adds one to ``STALE_COUNT``, whatever its number of
+a new tile and before its new read was accepted) is dropped the same way,
+and so are beats that arrive for a tracker after its read's last beat or
+timeout and before its next AR. Each dropped response adds one to ``STALE_COUNT``, whatever its number of
 beats.
 
 Record and header line writes share one pool of 64 IDs. The write engine
