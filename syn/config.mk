@@ -44,6 +44,15 @@ export ADDITIONAL_LIBS = $(foreach macro,$(BDN_MACROS),$(PLATFORM_DIR)/lib/NLDM/
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan
-export CORE_UTILIZATION ?= 40
-export PLACE_DENSITY ?= 0.55
-export MACRO_PLACE_HALO = 2 2
+#
+# The first job control layout at 40 % utilization left 5,488 router
+# violations around the bitmap macro's pins, so we spread the cells out.
+export CORE_UTILIZATION ?= 30
+export PLACE_DENSITY ?= 0.45
+export MACRO_PLACE_HALO = 4 4
+
+# Timing repair
+#
+# Hold is repaired to a small margin, because the fast corner left -12 ps on
+# the input path into the bitmap macro's address.
+export HOLD_SLACK_MARGIN ?= 20

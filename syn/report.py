@@ -7,7 +7,8 @@ from pathlib import Path
 
 PARSER = "bdn_decompressor_parser"
 TOP = "bdn_fbc"
-SUMMARY_KEYS = ("design", "cells", "flops", "macros", "cell_area", "macro_area", "complete")
+SUMMARY_KEYS = ("design", "cells", "flops", "macros", "cell_area", "macro_area", "unrepaired_slack",
+                "complete")
 PATHS_SHOWN = 3
 
 
@@ -101,7 +102,32 @@ def unit_results(work, unit):
         "hold": hold[0]["slack"],
         "paths": setup,
         "parser": parser,
+        "unrepaired": float(summary["unrepaired_slack"]),
+        "units": sub_units(reports / "bdn_units"),
     }
+
+
+def sub_units(unit_dir):
+    # Size of each sub-unit and the worst path inside it and between each
+    # ordered pair, as timed after repair_design
+    sizes = {}
+    try:
+        lines = (unit_dir / "size.txt").read_text().splitlines()
+    except OSError as error:
+        raise ReportError(f"{unit_dir}: {error}") from error
+    for line in lines:
+        fields = line.split()
+        if len(fields) != 5:
+            raise ReportError(f"{unit_dir}/size.txt: cannot parse line {line!r}")
+        sizes[fields[0]] = {"cells": int(fields[1]), "flops": int(fields[2]),
+                            "macros": int(fields[3]), "area": float(fields[4])}
+    pairs = {}
+    for path in sorted(unit_dir.glob("*.json")):
+        source, sink = path.stem.split(".")
+        found = read_paths(path, required=False)
+        if found:
+            pairs[(source, sink)] = found[0]
+    return {"sizes": sizes, "pairs": pairs}
 
 
 def slack_text(value):
@@ -146,8 +172,32 @@ def main():
             lines.append(f"{PARSER} in {result['unit']}: {worst['slack']:.0f} ps, "
                          f"{worst['levels']} levels, {worst['start']} -> {worst['end']}")
 
+    # Sub-units of a block run, with the paths inside and between them
+    for result in results:
+        units = result["units"]
+        if len(units["sizes"]) < 2:
+            continue
+        lines.append("")
+        lines.append(f"Units of {result['unit']} (worst slack before repair_design "
+                     f"{result['unrepaired']:.0f} ps)")
+        unit_format = "{:<16} {:>8} {:>7} {:>7} {:>10} {:>12}"
+        lines.append(unit_format.format("Unit", "Cells", "Flops", "Macros", "Area um2",
+                                        "Internal ps"))
+        for name, size in sorted(units["sizes"].items()):
+            inside = units["pairs"].get((name, name))
+            lines.append(unit_format.format(name, size["cells"], size["flops"], size["macros"],
+                                            f"{size['area']:.0f}",
+                                            slack_text(inside["slack"] if inside else None)))
+        lines.append("")
+        lines.append(f"Paths between units of {result['unit']} (slack in ps)")
+        for (source, sink), entry in sorted(units["pairs"].items(),
+                                            key=lambda item: item[1]["slack"]):
+            if source != sink:
+                lines.append(f"  {source:>14} -> {sink:<14} {entry['slack']:>7.0f} "
+                             f"{entry['levels']:>3} levels  {entry['start']} -> {entry['end']}")
+
     lines.append("")
-    lines.append("Worst setup paths, slow corner, no wire load (slack in ps)")
+    lines.append("Worst setup paths, slow corner, after repair_design (slack in ps)")
     for result in results:
         lines.append(f"{result['unit']}:")
         shown = [entry for entry in result["paths"] if entry["kind"] == "internal"][:PATHS_SHOWN]

@@ -8,29 +8,71 @@ set sta_recovery_removal_checks_enabled 0
 
 set report_dir $::env(REPORTS_DIR)
 set path_count $::env(BDN_PATH_COUNT)
-
-# Size
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
+
+# Sub-unit of an instance name: the first level of the hierarchy, with the
+# generate scope of the two decompressors kept apart
+proc unit_of {name} {
+  if {[regexp {^g_decompressor\[(\d+)\]\.} $name -> index]} {
+    return "decompressor$index"
+  }
+  set parts [split $name .]
+  if {[llength $parts] < 2} {
+    return top
+  }
+  return [regsub {^u_} [lindex $parts 0] {}]
+}
+
+# Size, as synthesized
 set cell_count 0
 set flop_count 0
 set macro_count 0
 set cell_area 0.0
 set macro_area 0.0
+array set unit_size {}
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
   set area [expr {double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
+  set unit [unit_of [$inst getName]]
+  if {![info exists unit_size($unit)]} {
+    set unit_size($unit) {0 0 0 0.0}
+  }
+  lassign $unit_size($unit) unit_cells unit_flops unit_macros unit_area
+  set unit_area [expr {$unit_area + $area}]
   if {[$master isBlock]} {
     incr macro_count
+    incr unit_macros
     set macro_area [expr {$macro_area + $area}]
   } else {
     incr cell_count
+    incr unit_cells
     set cell_area [expr {$cell_area + $area}]
     if {[regexp {^DFF} [$master getName]]} {
       incr flop_count
+      incr unit_flops
     }
   }
+  set unit_size($unit) [list $unit_cells $unit_flops $unit_macros $unit_area]
 }
+
+# Buffering before placement
+#
+# The stock flow buffers high-fanout and long nets with repair_design once
+# cells have locations. We give every cell the core's centre, so wires have
+# no length and only pin loads drive the repair, then time the result.
+set unrepaired_slack [sta::worst_slack_cmd max]
+initialize_floorplan -utilization 30 -aspect_ratio 1 -core_space 2 -site $::env(PLACE_SITE)
+set core [$block getCoreArea]
+set centre_x [expr {([$core xMin] + [$core xMax]) / 2}]
+set centre_y [expr {([$core yMin] + [$core yMax]) / 2}]
+foreach inst [$block getInsts] {
+  $inst setLocation $centre_x $centre_y
+  $inst setPlacementStatus PLACED
+}
+estimate_parasitics -placement
+repair_design -verbose
+estimate_parasitics -placement
 
 # Path groups
 #
@@ -69,6 +111,34 @@ if {[llength $parser_pins] > 0} {
   close $parser_paths
 }
 
+# Sub-units
+#
+# A design built of units gets the worst path inside each unit and between
+# each ordered pair, from the registers and macros of one to those of the
+# other. A pair with no path between them writes no checks.
+set unit_dir $report_dir/bdn_units
+file delete -force $unit_dir
+file mkdir $unit_dir
+array set unit_ends {}
+foreach cell [concat [all_registers -cells] [get_cells -quiet -filter "is_macro"]] {
+  lappend unit_ends([unit_of [get_full_name $cell]]) $cell
+}
+set units [lsort [array names unit_size]]
+set unit_file [open $unit_dir/size.txt w]
+foreach unit $units {
+  lassign $unit_size($unit) cells flops macros area
+  puts $unit_file [format "%s %d %d %d %.1f" $unit $cells $flops $macros $area]
+}
+close $unit_file
+if {[llength $units] > 1} {
+  foreach from [lsort [array names unit_ends]] {
+    foreach to [lsort [array names unit_ends]] {
+      report_checks -path_delay max -from $unit_ends($from) -to $unit_ends($to) \
+        -group_path_count 1 -format json > $unit_dir/$from.$to.json
+    }
+  }
+}
+
 set summary [open $report_dir/bdn_summary.txt w]
 puts $summary "design $::env(DESIGN_NAME)"
 puts $summary "cells $cell_count"
@@ -76,5 +146,6 @@ puts $summary "flops $flop_count"
 puts $summary "macros $macro_count"
 puts $summary "cell_area [format %.1f $cell_area]"
 puts $summary "macro_area [format %.1f $macro_area]"
+puts $summary "unrepaired_slack [format %.1f [expr {$unrepaired_slack * 1e12}]]"
 puts $summary "complete 1"
 close $summary
