@@ -13,6 +13,7 @@ rtl/units/bdn_compressor_lane.sv
 rtl/units/bdn_compressor_assembler.sv
 rtl/units/bdn_compressor.sv
 rtl/units/bdn_write_engine_tracker.sv
+rtl/units/bdn_write_id_pool.sv
 rtl/units/bdn_write_engine.sv
 rtl/units/bdn_header_cache.sv
 rtl/units/bdn_header_mgr.sv

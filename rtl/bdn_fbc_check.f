@@ -7,3 +7,4 @@ rtl/check/bdn_header_mgr_check.sv
 rtl/check/bdn_job_ctrl_check.sv
 rtl/check/bdn_ring_check.sv
 rtl/check/bdn_write_engine_check.sv
+rtl/check/bdn_write_id_pool_check.sv

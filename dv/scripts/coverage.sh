@@ -119,6 +119,8 @@ def unit_of(path):
             return unit
     if name.startswith("bdn_job") or name == "bdn_fault_log":
         return "job_ctrl"
+    if name == "bdn_write_id_pool":
+        return "write_engine"
     return name
 
 

@@ -3,10 +3,7 @@
 // one INCR burst each and retried once on an error or timeout. Their outcomes
 // go to the header manager in record order. Header lines take four slots of
 // their own on the same channel, and their outcomes also return in order.
-// Every write takes an ID from a shared pool, and we count per ID the writes
-// still owed a response, so that a response is known to be the newest write's
-// only when nothing older is owed on its ID. An ID whose newest write has been
-// out for REUSE_PERIODS write timeouts owes nothing more and returns to the pool.
+// Every write takes an ID from the shared pool of bdn_write_id_pool.
 
 module bdn_write_engine
   import bdn_pkg::*;
@@ -71,8 +68,6 @@ module bdn_write_engine
   localparam int unsigned BURSTS = 4;
   localparam int unsigned BEATS = 3;
   localparam int unsigned BEAT_W = WRITE_W + 1 + AXI_STRB_W + AXI_DATA_W;
-  localparam int unsigned AGE_W = $clog2(REUSE_PERIODS + 2);
-  localparam logic [AGE_W-1:0] AgeExpired = AGE_W'(REUSE_PERIODS + 1);
 
   typedef struct packed {
     logic [WRITE_W-1:0]      index;
@@ -85,19 +80,6 @@ module bdn_write_engine
     logic [AXI_STRB_W-1:0] strb;
     logic [AXI_DATA_W-1:0] data;
   } beat_t;
-
-  // Owed count of one ID in the next cycle. A count of three stays until the
-  // ID expires, because the true count above it is not known.
-  function automatic logic [1:0] owed_update(input logic [1:0] owed, input logic expired,
-                                             input logic issue, input logic response);
-    logic [1:0] base;
-    base = expired ? 2'd0 : owed;
-    if (base != 2'd3) begin
-      if (issue) base = base + 1'b1;
-      if (response && !expired && (owed != 2'd0)) base = base - 1'b1;
-    end
-    return base;
-  endfunction
 
   function automatic logic [BUFFER_ADDR_W-1:0] buffer_addr(input logic [ENTRY_W-1:0] entry,
                                                            input logic [WORD_INDEX_W-1:0] index);
@@ -129,21 +111,8 @@ module bdn_write_engine
   logic response_error;
   logic response_single;
 
-  // Writes owed a response per ID, their age, and a free ID for the next issue
-  logic [IDS-1:0][1:0] id_owed_q;
-  logic [IDS-1:0][1:0] id_owed_next;
-  logic [IDS-1:0] id_owed_enable;
-  logic [IDS-1:0][AGE_W-1:0] id_age_q;
-  logic [IDS-1:0] id_staged;
-  logic [IDS-1:0] id_expired;
-  logic [TIMEOUT_W-1:0] period_q;
-  logic period_tick;
-  logic [DRAM_ID_W-1:0] free_id_q;
-  logic [DRAM_ID_W-1:0] free_candidate;
-  logic free_found;
-  logic free_update;
-  logic free_any_q;
-  logic [DRAM_ID_W-1:0] spare_id_q;
+  // Free ID for the next issue
+  logic [DRAM_ID_W-1:0] free_id;
 
   // Record entries
   tile_pos_t [ENTRIES-1:0] entry_pos_q;
@@ -265,7 +234,7 @@ module bdn_write_engine
         .burst_done     (track_burst_done[write]),
         .aw_done        (track_aw_done[write]),
         .issue_taken    (pick_load),
-        .issue_id       (free_id_q),
+        .issue_id       (free_id),
         .response_valid (response_valid),
         .response_id    (m_axi_bid),
         .response_single(response_single),
@@ -487,96 +456,32 @@ module bdn_write_engine
     end
   end
 
-  // The issue takes the free ID found in the cycle before. With none free it
-  // takes a spare in turn, and the write can then only time out or wait for
-  // the writes owed ahead of it on that ID.
+  // The issue takes the free ID found in the cycle before
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pick_id_q  <= '0;
-      spare_id_q <= '0;
-    end else if (pick_load) begin
-      pick_id_q <= free_id_q;
-      if (!free_any_q) spare_id_q <= (32'(spare_id_q) == IDS - 1) ? '0 : spare_id_q + 1'b1;
-    end
+    if (!rst_n) pick_id_q <= '0;
+    else if (pick_load) pick_id_q <= free_id;
   end
 
-  // Responses against the owed counts
+  // Write IDs
+  bdn_write_id_pool #(
+      .IDS          (IDS),
+      .REUSE_PERIODS(REUSE_PERIODS)
+  ) u_id_pool (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .write_timeout  (job_desc.write_timeout),
+      .issue_taken    (pick_load),
+      .pick_valid     (pick_valid_q),
+      .pick_id        (pick_id_q),
+      .aw_valid       (aw_valid_q),
+      .aw_id          (aw_id_q),
+      .response_valid (response_valid),
+      .response_id    (m_axi_bid),
+      .free_id        (free_id),
+      .response_single(response_single)
+  );
+
   assign response_valid = m_axi_bvalid && m_axi_bready;
-  assign response_single = (32'(m_axi_bid) < IDS) && (id_owed_q[m_axi_bid] == 2'd1);
-
-  // Age of each ID in write timeouts since its newest write left the issue
-  // stages. The age counts whole periods of a shared timer, so an ID expires
-  // between REUSE_PERIODS and REUSE_PERIODS + 1 timeouts after that write.
-  assign period_tick = (period_q == '0);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) period_q <= '0;
-    else period_q <= period_tick ? job_desc.write_timeout : period_q - 1'b1;
-  end
-
-  always_comb begin
-    for (int id = 0; id < IDS; id++) begin
-      id_staged[id] = (pick_valid_q && (32'(pick_id_q) == id)) ||
-          (aw_valid_q && (32'(aw_id_q) == id));
-      id_expired[id] = (id_age_q[id] == AgeExpired) && !id_staged[id];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      id_age_q <= '0;
-    end else begin
-      for (int id = 0; id < IDS; id++) begin
-        if (id_staged[id]) id_age_q[id] <= '0;
-        else if (period_tick && (id_age_q[id] != AgeExpired)) id_age_q[id] <= id_age_q[id] + 1'b1;
-      end
-    end
-  end
-
-  // Owed writes per ID
-  always_comb begin
-    for (int id = 0; id < IDS; id++) begin
-      id_owed_next[id] = owed_update(
-        id_owed_q[id],
-        id_expired[id],
-        pick_load && (32'(free_id_q) == id),
-        response_valid && (32'(m_axi_bid) == id)
-      );
-      id_owed_enable[id] = (id_owed_next[id] != id_owed_q[id]);
-    end
-  end
-
-  // The next free ID is searched in the registered counts, and the candidate
-  // being issued is left out of the search because its count rises only at
-  // the end of the cycle. A candidate not issued stays free.
-  always_comb begin
-    free_found     = 1'b0;
-    free_candidate = spare_id_q;
-    for (int id = IDS - 1; id >= 0; id--) begin
-      if ((id_owed_q[id] == '0) && (32'(free_id_q) != id)) begin
-        free_found     = 1'b1;
-        free_candidate = DRAM_ID_W'(id);
-      end
-    end
-  end
-
-  assign free_update = pick_load || !free_any_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      id_owed_q  <= '0;
-      free_id_q  <= '0;
-      free_any_q <= 1'b1;
-    end else begin
-      for (int id = 0; id < IDS; id++) begin
-        if (id_owed_enable[id]) id_owed_q[id] <= id_owed_next[id];
-      end
-      if (free_update) begin
-        free_id_q  <= free_candidate;
-        free_any_q <= free_found;
-      end
-    end
-  end
 
   // Burst address
   assign pick_is_line = (pick_index_q >= WRITE_W'(ENTRIES));

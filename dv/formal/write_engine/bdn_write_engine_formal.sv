@@ -157,7 +157,7 @@ module bdn_write_engine_formal
   logic [IDS-1:0][AGE_W-1:0] age_q;
 
   always_comb begin
-    for (int id = 0; id < IDS; id++) expire[id] = u_wre.id_expired[id];
+    for (int id = 0; id < IDS; id++) expire[id] = u_wre.u_id_pool.id_expired[id];
   end
 
   always_ff @(posedge clk) begin
@@ -243,7 +243,7 @@ module bdn_write_engine_formal
       if (m_axi_awvalid) assert (32'(m_axi_awid) < IDS);
       // An ID expires no earlier than the contract allows
       for (int id = 0; id < IDS; id++) begin
-        if (expire[id] && u_wre.id_owed_q[id] != '0) begin
+        if (expire[id] && u_wre.u_id_pool.id_owed_q[id] != '0) begin
           assert (32'(age_q[id]) >= REUSE_PERIODS * WRITE_TIMEOUT);
         end
       end
@@ -299,37 +299,37 @@ module bdn_write_engine_formal
     if (rst_n) begin
       // Counts: the engine's is DRAM's plus the writes in the issue stages
       for (int id = 0; id < IDS; id++) begin
-        assert (u_wre.id_owed_q[id] == 2'd3 ||
-                (COUNT_W + 1)'(u_wre.id_owed_q[id]) ==
+        assert (u_wre.u_id_pool.id_owed_q[id] == 2'd3 ||
+                (COUNT_W + 1)'(u_wre.u_id_pool.id_owed_q[id]) ==
                     (COUNT_W + 1)'(owed_q[id]) + (COUNT_W + 1)'(stage_count[id]));
       end
-      assert (u_wre.free_id_q < DRAM_ID_W'(IDS));
+      assert (u_wre.u_id_pool.free_id_q < DRAM_ID_W'(IDS));
 
       // Expiry: the shared period timer, each ID's age in periods against the
       // cycles since its last AW, and busy attempts that never see an expiry
-      assert (32'(u_wre.period_q) <= WRITE_TIMEOUT);
+      assert (32'(u_wre.u_id_pool.period_q) <= WRITE_TIMEOUT);
       for (int id = 0; id < IDS; id++) begin
-        assert (32'(u_wre.id_age_q[id]) <= REUSE_PERIODS + 1);
-        if (!u_wre.id_staged[id] && u_wre.id_age_q[id] != '0) begin
+        assert (32'(u_wre.u_id_pool.id_age_q[id]) <= REUSE_PERIODS + 1);
+        if (!u_wre.u_id_pool.id_staged[id] && u_wre.u_id_pool.id_age_q[id] != '0) begin
           assert (32'(age_q[id]) >= AGE_LIMIT ||
-                  32'(age_q[id]) + 32'(u_wre.period_q) >=
-                      32'(u_wre.id_age_q[id]) * (WRITE_TIMEOUT + 1) + 1);
+                  32'(age_q[id]) + 32'(u_wre.u_id_pool.period_q) >=
+                      32'(u_wre.u_id_pool.id_age_q[id]) * (WRITE_TIMEOUT + 1) + 1);
         end
       end
       for (int write = 0; write < WRITES; write++) begin
         if (track_state[write] == TrackBusy && !track_shared[write]) begin
           assert (track_run[write]);
           assert (32'(track_timer[write]) <= WRITE_TIMEOUT);
-          assert (u_wre.id_age_q[track_id[write][1:0]] <= 1);
-          if (u_wre.id_age_q[track_id[write][1:0]] == 1) begin
-            assert (track_timer[write] < u_wre.period_q);
+          assert (u_wre.u_id_pool.id_age_q[track_id[write][1:0]] <= 1);
+          if (u_wre.u_id_pool.id_age_q[track_id[write][1:0]] == 1) begin
+            assert (track_timer[write] < u_wre.u_id_pool.period_q);
           end
         end
       end
-      assert (u_wre.spare_id_q < DRAM_ID_W'(IDS));
+      assert (u_wre.u_id_pool.spare_id_q < DRAM_ID_W'(IDS));
       assert (32'(last_id_q) < IDS);
       if (last_state_q == LAST_OWED && last_ahead_q == Many) begin
-        assert (u_wre.id_owed_q[last_id_q] == 2'd3);
+        assert (u_wre.u_id_pool.id_owed_q[last_id_q] == 2'd3);
       end
 
       // Issue stages hold issued trackers, with their IDs
@@ -402,7 +402,7 @@ module bdn_write_engine_formal
       for (int entry = 0; entry < ENTRIES; entry++) begin
         // A count of three never takes a response as single
         if (track_active[entry] && track_state[entry] == TrackBusy && !track_shared[entry] &&
-            u_wre.id_owed_q[2'(track_id[entry])] != 2'd3) begin
+            u_wre.u_id_pool.id_owed_q[2'(track_id[entry])] != 2'd3) begin
           assert (last_state_q == LAST_OWED);
           assert (DRAM_ID_W'(last_id_q) == track_id[entry]);
           assert (owed_q[last_id_q] == last_ahead_q + 1'b1);
@@ -427,7 +427,7 @@ module bdn_write_engine_formal
       reclaimed_q <= '0;
     end else begin
       for (int id = 0; id < IDS; id++) begin
-        if (expire[id] && u_wre.id_owed_q[id] != '0) reclaimed_q[id] <= 1'b1;
+        if (expire[id] && u_wre.u_id_pool.id_owed_q[id] != '0) reclaimed_q[id] <= 1'b1;
       end
     end
   end
@@ -436,7 +436,7 @@ module bdn_write_engine_formal
   always_comb begin
     if (rst_n) begin
       cover (ack_watch_valid);
-      cover (expire[0] && u_wre.id_owed_q[0] != '0);
+      cover (expire[0] && u_wre.u_id_pool.id_owed_q[0] != '0);
       cover (aw_watch && reclaimed_q[awid]);
       cover (aw_watch && ahead_at_issue != '0);
       cover (ack_watch_valid && last_id_q == 2'(IDS - 1));

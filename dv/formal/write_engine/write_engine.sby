@@ -16,7 +16,7 @@ cover: depth 30
 smtbmc yices
 
 [script]
-read_slang --top bdn_write_engine_formal bdn_pkg.sv bdn_skid.sv bdn_fifo.sv bdn_arbiter.sv bdn_ram_1r1w_free.sv bdn_write_engine_tracker.sv bdn_write_engine.sv bdn_write_engine_formal.sv
+read_slang --top bdn_write_engine_formal bdn_pkg.sv bdn_skid.sv bdn_fifo.sv bdn_arbiter.sv bdn_ram_1r1w_free.sv bdn_write_engine_tracker.sv bdn_write_id_pool.sv bdn_write_engine.sv bdn_write_engine_formal.sv
 prep -top bdn_write_engine_formal
 
 [files]
@@ -26,5 +26,6 @@ rtl/lib/bdn_fifo.sv
 rtl/lib/bdn_arbiter.sv
 dv/formal/write_engine/bdn_ram_1r1w_free.sv
 rtl/units/bdn_write_engine_tracker.sv
+rtl/units/bdn_write_id_pool.sv
 rtl/units/bdn_write_engine.sv
 dv/formal/write_engine/bdn_write_engine_formal.sv

@@ -19,10 +19,12 @@ verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   rtl/lib/bdn_arbiter.sv \
   rtl/lib/bdn_ram_1r1w.sv \
   rtl/units/bdn_write_engine_tracker.sv \
+  rtl/units/bdn_write_id_pool.sv \
   rtl/units/bdn_write_engine.sv \
   rtl/units/bdn_header_cache.sv \
   rtl/units/bdn_header_mgr.sv \
   rtl/check/bdn_write_engine_check.sv \
+  rtl/check/bdn_write_id_pool_check.sv \
   rtl/check/bdn_header_mgr_check.sv \
   dv/unit/write_engine/tb_write_path.sv \
   >"$build/build.log" 2>&1 || { tail -40 "$build/build.log"; exit 3; }
