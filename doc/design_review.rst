@@ -291,7 +291,7 @@ two rows.
      - See S2. A response counts only when its ID owes exactly one write and
        no later write shares the ID.
      - Full proof of the write engine, write engine bench ``held_reuse_s15``,
-       ``late_write_reuse``
+       ``flood_s17``, ``late_write_reuse``
    * - C12
      - After an abort, miss entries and a waiting prefetch fill still issue
        their reads as trackers free up, hundreds of cycles later.

@@ -50,7 +50,7 @@ run() {
   shift
   if "$sim" "$@" ${VERILATOR_COVERAGE_FLAGS:+"+verilator+coverage+file+$build/$name.coverage.dat"} \
     >"$build/$name.log" 2>&1 && grep -q '^PASS' "$build/$name.log"; then
-    echo "pass  $name: $(grep -E '^(records|headers|send|lookups)' "$build/$name.log" | tr '\n' ' ')"
+    echo "pass  $name: $(grep -E '^(records|headers|send|lookups|writes)' "$build/$name.log" | tr '\n' ' ')"
   else
     echo "FAIL  $name (see $build/$name.log)"
     failed=1
@@ -95,6 +95,12 @@ run abort_raster_s11 +seed=11 +raster=1 +records=512 +error=10 +drop=5 +late=5 +
 # The answer must not count for the retry, which is dropped.
 run held_reuse_s15 +seed=15 +raster=1 +records=2 +invalidate=0 +gap=0 +stall=0 +timeout=200 \
   +spacing=600 +script=HODD +hold_periods=4
+# DRAM drops or holds every write of the first 160 records, so that more
+# than 44 writes are owed at once and new writes take the IDs in turn. The
+# flood ends after ten idle write timeouts, and the later records find free
+# IDs again.
+run flood_s17 +seed=17 +raster=1 +records=384 +flood=160 +timeout=150 +hold_periods=5 \
+  +gap=0 +stall=10 +error=5 +drop=3 +min_owed=45
 
 # Header cache against vectors from the model's header checks
 sim=$build/obj_cache/tb_header_cache

@@ -143,6 +143,8 @@ module tb_write_path;
   int hold_periods = 4;
   string script = "";
   int script_next = 0;
+  int flood = 0;
+  int min_owed = 0;
   int errors = 0;
 
   // Expected state, built from the stimulus and the DRAM model only
@@ -252,6 +254,19 @@ module tb_write_path;
     rst_n = 1'b1;
   endtask
 
+  // The flood ends when the engine has been idle for ten write timeouts, so
+  // that every ID has expired and the next writes take free IDs again
+  task automatic end_flood();
+    int waited;
+    waited = 0;
+    while (!wre_job_idle && waited < 100000) begin
+      @(negedge clk);
+      waited++;
+    end
+    repeat (10 * timeout) @(negedge clk);
+    flood_active = 1'b0;
+  endtask
+
   // Record source
   task automatic send_records();
     tile_pos_t pos;
@@ -261,6 +276,7 @@ module tb_write_path;
     for (int index = 0; index < records; index++) begin
       if (index == abort_at) job_abort = 1'b1;
       if (index == reset_at) reset_models();
+      if (flood > 0 && index == flood) end_flood();
       if (index != 0) repeat (spacing) @(negedge clk);
       pos = '0;
       if (raster != 0) begin
@@ -312,13 +328,21 @@ module tb_write_path;
     logic [DRAM_ID_W-1:0] id;
     logic [DRAM_ADDR_W-1:0] addr;
     int beats;
+    longint number;
   } burst_t;
 
   typedef struct {
     longint due;
     logic [DRAM_ID_W-1:0] id;
     logic [1:0] resp;
+    longint number;
   } response_t;
+
+  // Writes not yet answered, by write number, for the owed figures
+  typedef struct {
+    logic [DRAM_ID_W-1:0] id;
+    longint aw_cycle;
+  } owed_t;
 
   burst_t bursts[$];
   int burst_beat = 0;
@@ -326,6 +350,11 @@ module tb_write_path;
   logic [AXI_STRB_W-1:0] burst_strb[$];
   response_t responses[$];
   longint cycle = 0;
+  longint write_number = 0;
+  owed_t owed[longint];
+  int owed_peak = 0;
+  int shared_writes = 0;
+  logic flood_active = 1'b0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -333,7 +362,16 @@ module tb_write_path;
     if (rst_n) begin
       // AW
       if (m_axi_awvalid && m_axi_awready) begin
-        bursts.push_back('{id: m_axi_awid, addr: m_axi_awaddr, beats: m_axi_awlen + 1});
+        bursts.push_back('{id: m_axi_awid, addr: m_axi_awaddr, beats: m_axi_awlen + 1,
+                         number: write_number});
+        foreach (owed[number]) begin
+          if (owed[number].id == m_axi_awid) begin
+            shared_writes++;
+            break;
+          end
+        end
+        owed[write_number] = '{id: m_axi_awid, aw_cycle: cycle};
+        write_number++;
         if (m_axi_awsize != AXI_SIZE_16 || m_axi_awburst != AXI_BURST_INCR) begin
           $display("ERROR: burst size or type %0d %0d", m_axi_awsize, m_axi_awburst);
           errors++;
@@ -359,22 +397,42 @@ module tb_write_path;
       end
       m_axi_wready <= (bursts.size() != 0) && ($urandom_range(0, 99) >= stall_percent);
 
-      // B, in any order among due responses
+      // B, in any order across IDs among due responses, and in issue order
+      // within an ID
       if (m_axi_bvalid && m_axi_bready) m_axi_bvalid <= 1'b0;
       if (!m_axi_bvalid || m_axi_bready) begin
         int due[$];
-        due = responses.find_index() with (item.due <= cycle);
+        logic [(1<<DRAM_ID_W)-1:0] waiting;
+        due.delete();
+        waiting = '0;
+        foreach (responses[index]) begin
+          if (responses[index].due <= cycle && !waiting[responses[index].id]) due.push_back(index);
+          waiting[responses[index].id] = 1'b1;
+        end
         if (due.size() != 0) begin
           int pick;
           pick = due[$urandom_range(0, due.size()-1)];
           m_axi_bvalid <= 1'b1;
           m_axi_bid <= responses[pick].id;
           m_axi_bresp <= responses[pick].resp;
+          owed.delete(responses[pick].number);
           responses.delete(pick);
         end
       end
+
+      // Writes owed a response, forgotten eight write timeouts after their AW
+      begin
+        longint gone[$];
+        gone.delete();
+        foreach (owed[number]) begin
+          if (owed[number].aw_cycle + 8 * longint'(timeout) < cycle) gone.push_back(number);
+        end
+        foreach (gone[index]) owed.delete(gone[index]);
+        if (owed.num() > owed_peak) owed_peak = owed.num();
+      end
     end else begin
       m_axi_bvalid <= 1'b0;
+      owed.delete();
     end
   end
 
@@ -404,7 +462,9 @@ module tb_write_path;
 
   task automatic finish_burst(burst_t burst);
     result_e result;
-    if (!header_burst(burst.addr) && script_next < script.len()) result = script_result();
+    // In a flood every write is dropped or held
+    if (flood_active) result = ($urandom_range(0, 1) != 0) ? RESULT_HELD : RESULT_DROP;
+    else if (!header_burst(burst.addr) && script_next < script.len()) result = script_result();
     else result = draw_result();
     if (!header_burst(burst.addr)) begin
       tile_pos_t pos;
@@ -460,15 +520,15 @@ module tb_write_path;
     // A late answer comes after the timeout and must be ignored
     if (result == RESULT_LATE) begin
       responses.push_back('{due: cycle + longint'(timeout + $urandom_range(20, 100)),
-                          id: burst.id, resp: AXI_RESP_OKAY});
+                          id: burst.id, resp: AXI_RESP_OKAY, number: burst.number});
     end else if (result == RESULT_HELD) begin
       responses.push_back('{
                           due: cycle + longint'(hold_periods * timeout + $urandom_range(20, 100)),
-                          id: burst.id, resp: AXI_RESP_OKAY});
+                          id: burst.id, resp: AXI_RESP_OKAY, number: burst.number});
     end else if (result != RESULT_DROP) begin
-      responses.push_back('{due: cycle + longint'($urandom_range(latency_min, latency_max)),
-                          id: burst.id,
-                          resp: (result == RESULT_OKAY) ? AXI_RESP_OKAY : AXI_RESP_SLVERR});
+      responses.push_back(
+          '{due: cycle + longint'($urandom_range(latency_min, latency_max)), id: burst.id,
+          resp: (result == RESULT_OKAY) ? AXI_RESP_OKAY : AXI_RESP_SLVERR, number: burst.number});
     end
   endtask
 
@@ -687,6 +747,8 @@ module tb_write_path;
     void'($value$plusargs("spacing=%d", spacing));
     void'($value$plusargs("hold_periods=%d", hold_periods));
     void'($value$plusargs("script=%s", script));
+    void'($value$plusargs("flood=%d", flood));
+    void'($value$plusargs("min_owed=%d", min_owed));
     void'($urandom(seed));
 
     job_desc = '0;
@@ -699,6 +761,7 @@ module tb_write_path;
     job_desc.target_data_base[0] = 28'h0100000;
     job_desc.target_data_base[1] = 28'h0200000;
     job_desc.write_timeout = TIMEOUT_W'(timeout);
+    flood_active = (flood > 0);
     cmp_wre_word = '0;
     cmp_wre_valid = 1'b0;
     for (int tile = 0; tile < TILES; tile++) begin
@@ -756,7 +819,13 @@ module tb_write_path;
     end
     $display("records %0d, acks %0d, data bursts %0d, line bursts %0d, lines done %0d, faults %0d",
              records, acks, data_bursts, line_bursts, lines_done, fault_total);
+    if (owed_peak < min_owed) begin
+      $display("ERROR: at most %0d writes owed at once, at least %0d wanted", owed_peak, min_owed);
+      errors++;
+    end
     $display("send cycles %0d, input stalled %0d, resets %0d", send_cycles, stall_cycles, resets);
+    $display("writes owed at most %0d, writes on an ID with a write owed %0d", owed_peak,
+             shared_writes);
     if (errors == 0) $display("PASS");
     else $display("FAIL: %0d errors", errors);
     $finish;
