@@ -19,10 +19,12 @@ verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   rtl/lib/bdn_arbiter.sv \
   rtl/lib/bdn_ram_1r1w.sv \
   rtl/units/bdn_write_engine_tracker.sv \
+  rtl/units/bdn_write_id_pool.sv \
   rtl/units/bdn_write_engine.sv \
   rtl/units/bdn_header_cache.sv \
   rtl/units/bdn_header_mgr.sv \
   rtl/check/bdn_write_engine_check.sv \
+  rtl/check/bdn_write_id_pool_check.sv \
   rtl/check/bdn_header_mgr_check.sv \
   dv/unit/write_engine/tb_write_path.sv \
   >"$build/build.log" 2>&1 || { tail -40 "$build/build.log"; exit 3; }
@@ -48,7 +50,7 @@ run() {
   shift
   if "$sim" "$@" ${VERILATOR_COVERAGE_FLAGS:+"+verilator+coverage+file+$build/$name.coverage.dat"} \
     >"$build/$name.log" 2>&1 && grep -q '^PASS' "$build/$name.log"; then
-    echo "pass  $name: $(grep -E '^(records|headers|send|lookups)' "$build/$name.log" | tr '\n' ' ')"
+    echo "pass  $name: $(grep -E '^(records|headers|send|lookups|writes)' "$build/$name.log" | tr '\n' ' ')"
   else
     echo "FAIL  $name (see $build/$name.log)"
     failed=1
@@ -93,6 +95,12 @@ run abort_raster_s11 +seed=11 +raster=1 +records=512 +error=10 +drop=5 +late=5 +
 # The answer must not count for the retry, which is dropped.
 run held_reuse_s15 +seed=15 +raster=1 +records=2 +invalidate=0 +gap=0 +stall=0 +timeout=200 \
   +spacing=600 +script=HODD +hold_periods=4
+# DRAM drops or holds every write of the first 160 records, so that more
+# than 44 writes are owed at once and new writes take the IDs in turn. The
+# flood ends after ten idle write timeouts, and the later records find free
+# IDs again.
+run flood_s17 +seed=17 +raster=1 +records=384 +flood=160 +timeout=150 +hold_periods=5 \
+  +gap=0 +stall=10 +error=5 +drop=3 +min_owed=45
 
 # Header cache against vectors from the model's header checks
 sim=$build/obj_cache/tb_header_cache
