@@ -175,7 +175,8 @@ Decompressor
 
 A decompressor loads a record from the ring or the miss buffer four words per
 cycle, checks the prefix against the header and the CRC over the sectors the
-prefix implies, and hands each of its four parsers a starting bit. A parser
+prefix implies, and hands each of its four parsers a starting bit. The load
+and its checks are a module of their own (``bdn_decompressor_load``). A parser
 takes one codeword pair per clock from a pre-aligned bit window. Both unary
 parts of a pair come first, so one scan finds both quotients without knowing
 the Rice parameter, and the pointer update never waits on reconstruction.

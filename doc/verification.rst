@@ -399,7 +399,12 @@ zero, and zeros from the record's end to its last sector's end
 (``assert_record_checks``). The decompressor's checker redoes the prefix and
 CRC checks on each record as it is loaded, and fails when a CRC fault or a
 verify request is raised for a record that passes them
-(``assert_crc_fault_cause``, ``assert_verify_cause``). It also times one tile
+(``assert_crc_fault_cause``, ``assert_verify_cause``). The record load has a
+checker of its own, which asserts that the quads of a load arrive in order and
+inside the record slot, that the last quad ends the words of the header's
+sector count, that a slot is not loaded again before its check decision, and
+that a verify request carries a length fault and a sector count that a record
+can have. The decompressor's checker also times one tile
 at a time from the take of its row 0, or from the last cycle in
 which a record load or the output held the unit, to the last pair of its last
 row, and fails past 28 cycles.

@@ -31,6 +31,7 @@ rtl/units/bdn_fetch.sv
 rtl/units/bdn_decompressor_parser.sv
 rtl/units/bdn_decompressor_lane.sv
 rtl/units/bdn_decompressor_output.sv
+rtl/units/bdn_decompressor_load.sv
 rtl/units/bdn_decompressor.sv
 rtl/units/bdn_job_bitmap.sv
 rtl/units/bdn_fault_filter.sv

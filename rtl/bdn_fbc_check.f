@@ -1,6 +1,7 @@
 rtl/check/bdn_aperture_check.sv
 rtl/check/bdn_compressor_check.sv
 rtl/check/bdn_decompressor_check.sv
+rtl/check/bdn_decompressor_load_check.sv
 rtl/check/bdn_fetch_check.sv
 rtl/check/bdn_fetch_verify_check.sv
 rtl/check/bdn_header_mgr_check.sv

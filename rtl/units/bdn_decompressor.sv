@@ -59,9 +59,6 @@ module bdn_decompressor
   localparam int unsigned RESIDUAL_W = 2 + 2 * SAMPLE_BITS;
   localparam int unsigned RESIDUAL_COUNT_W = $clog2(RESIDUAL_DEPTH + 1);
   localparam int unsigned USERS_W = 3;
-  localparam int unsigned QUAD_BITS = QUAD_WORDS * WORD_W;
-  localparam int unsigned RAW_SECTORS_NARROW =
-      (PREFIX_W + ROWS * COLS * DEPTH_NARROW + SECTOR_BITS - 1) / SECTOR_BITS;
   localparam int unsigned RAW_SECTORS_WIDE =
       (PREFIX_W + ROWS * COLS * DEPTH_WIDE + SECTOR_BITS - 1) / SECTOR_BITS;
   localparam int unsigned RECORD_WORDS = 2 * RAW_SECTORS_WIDE;
@@ -71,56 +68,43 @@ module bdn_decompressor
   assign depth10 = job_desc.depth10;
 
   // Slot state
-  tile_pos_t    [SLOTS-1:0]                                   slot_pos_q;
-  tile_header_t [SLOTS-1:0]                                   slot_header_q;
-  logic         [SLOTS-1:0]                                   slot_ring_q;
-  logic         [SLOTS-1:0][       TAG_W-1:0]                 slot_tag_q;
-  logic         [SLOTS-1:0][WORD_INDEX_W-1:0]                 slot_words_q;
-  logic         [SLOTS-1:0][WORD_INDEX_W-1:0]                 slot_loaded_q;
-  logic         [SLOTS-1:0]                                   slot_live_q;
-  logic         [SLOTS-1:0][     USERS_W-1:0]                 slot_users_q;
-  logic         [SLOTS-1:0]                                   slot_ecc_q;
-  logic         [SLOTS-1:0]                                   slot_crc_bad_q;
-  logic         [SLOTS-1:0]                                   slot_lengths_ok_q;
-  logic         [SLOTS-1:0]                                   slot_prefix_zero_q;
-  logic         [SLOTS-1:0]                                   slot_prefix_range_q;
-  logic         [SLOTS-1:0]                                   slot_verify_q;
-  logic         [SLOTS-1:0][   SECTORS_W-1:0]                 slot_verify_sectors_q;
-  logic         [SLOTS-1:0][        ROWS-1:1][BIT_ADDR_W-1:0] slot_start_q;
-  logic         [SLOTS-1:0][  BIT_ADDR_W-1:0]                 slot_total_q;
-  logic         [SLOTS-1:0]                                   slot_checked_q;
-  logic         [SLOTS-1:0]                                   slot_fault_q;
-  fault_cause_e [SLOTS-1:0]                                   slot_cause_q;
-  logic         [SLOTS-1:0]                                   slot_report_q;
-  logic         [SLOTS-1:0]                                   slot_mark_q;
-  logic         [SLOTS-1:0][RECORD_WORDS-1:0][    WORD_W-1:0] record_q;
-  logic         [SLOTS-1:0][        ROWS-1:0]                 slot_parsed_q;
-  logic         [SLOTS-1:0][     USERS_W-1:0]                 slot_old_users_q;
-  logic         [SLOTS-1:0]                                   out_checked_q;
-  logic         [SLOTS-1:0]                                   out_fault_q;
-  logic         [SLOTS-1:0]                                   slot_gen_q;
-  logic         [SLOTS-1:0]                                   out_gen_q;
+  tile_pos_t    [SLOTS-1:0]              slot_pos_q;
+  tile_header_t [SLOTS-1:0]              slot_header_q;
+  logic         [SLOTS-1:0]              slot_ring_q;
+  logic         [SLOTS-1:0][  TAG_W-1:0] slot_tag_q;
+  logic         [SLOTS-1:0]              slot_live_q;
+  logic         [SLOTS-1:0][USERS_W-1:0] slot_users_q;
+  logic         [SLOTS-1:0]              slot_verify_q;
+  logic         [SLOTS-1:0]              slot_checked_q;
+  logic         [SLOTS-1:0]              slot_fault_q;
+  fault_cause_e [SLOTS-1:0]              slot_cause_q;
+  logic         [SLOTS-1:0]              slot_report_q;
+  logic         [SLOTS-1:0]              slot_mark_q;
+  logic         [SLOTS-1:0][   ROWS-1:0] slot_parsed_q;
+  logic         [SLOTS-1:0][USERS_W-1:0] slot_old_users_q;
+  logic         [SLOTS-1:0]              out_checked_q;
+  logic         [SLOTS-1:0]              out_fault_q;
+  logic         [SLOTS-1:0]              slot_gen_q;
+  logic         [SLOTS-1:0]              out_gen_q;
 
   // Dispatch
-  logic                                                       decode_slot_q;
-  logic                                                       previous_valid_q;
-  logic                                                       previous_decode_q;
-  logic                                                       previous_slot_q;
-  logic                                                       previous_gen_q;
-  logic                                                       entry_gen;
-  logic                                                       load_active_q;
-  logic                                                       load_slot_q;
-  logic                                                       load_ring_q;
-  logic                                                       dispatch_fire;
-  logic                                                       dispatch_new;
-  logic                                                       dispatch_replay;
-  logic                                                       entry_ready;
-  logic                                                       entry_decode;
-  logic                                                       entry_slot;
-  logic         [SLOTS-1:0]                                   slot_clear;
+  logic                                  decode_slot_q;
+  logic                                  previous_valid_q;
+  logic                                  previous_decode_q;
+  logic                                  previous_slot_q;
+  logic                                  previous_gen_q;
+  logic                                  entry_gen;
+  logic                                  load_active_q;
+  logic                                  dispatch_fire;
+  logic                                  dispatch_new;
+  logic                                  dispatch_replay;
+  logic                                  entry_ready;
+  logic                                  entry_decode;
+  logic                                  entry_slot;
+  logic         [SLOTS-1:0]              slot_clear;
 
   // Ready rises a cycle after reset, so no dispatch is taken while in reset
-  logic                                                       running_q;
+  logic                                  running_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) running_q <= 1'b0;
@@ -167,239 +151,76 @@ module bdn_decompressor
         slot_header_q[s] <= fch_dcp_dispatch.header;
         slot_ring_q[s] <= (fch_dcp_dispatch.source == SOURCE_RING);
         slot_tag_q[s] <= job_desc.reference_tag;
-        slot_words_q[s]  <= (fch_dcp_dispatch.header.sectors > SECTORS_W'(RAW_SECTORS_WIDE)) ?
-            WORD_INDEX_W'(RECORD_WORDS) : WORD_INDEX_W'({fch_dcp_dispatch.header.sectors, 1'b0});
       end
     end
   end
 
-  // Record load
-  logic                        word_valid;
-  load_word_t                  word;
-  logic                        load_fire;
-  logic       [QUAD_WORDS-1:0] word_present;
-
-  assign word_valid = load_ring_q ? rng_dcp_word_valid : fch_dcp_word_valid;
-  assign word = load_ring_q ? rng_dcp_word : fch_dcp_word;
-  assign load_fire = load_active_q && word_valid;
+  // Record load and checks
+  logic                                                       load_first;
+  logic                                                       load_slot;
+  logic                                                       prefix_valid;
+  logic                                                       prefix_slot;
+  logic         [SLOTS-1:0][RECORD_WORDS-1:0][    WORD_W-1:0] slot_record;
+  logic         [SLOTS-1:0][WORD_INDEX_W-1:0]                 slot_words;
+  logic         [SLOTS-1:0][WORD_INDEX_W-1:0]                 slot_loaded;
+  logic         [SLOTS-1:0][        ROWS-1:1][BIT_ADDR_W-1:0] slot_start;
+  logic         [SLOTS-1:0][  BIT_ADDR_W-1:0]                 slot_total;
+  logic         [SLOTS-1:0][   SECTORS_W-1:0]                 slot_verify_sectors;
+  tile_mode_e   [SLOTS-1:0]                                   slot_mode;
+  logic         [SLOTS-1:0][   SECTORS_W-1:0]                 slot_sectors;
+  logic                                                       decide_valid;
+  logic                                                       decide_slot;
+  fault_cause_e                                               decide_cause;
+  logic                                                       decide_verify;
 
   always_comb begin
-    for (int j = 0; j < QUAD_WORDS; j++) begin
-      word_present[j] = (WORD_INDEX_W'({word.index, 2'(j)}) < slot_words_q[load_slot_q]);
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_mode[s]    = slot_header_q[s].mode;
+      slot_sectors[s] = slot_header_q[s].sectors;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      load_active_q     <= 1'b0;
-      load_slot_q       <= 1'b0;
-      load_ring_q       <= 1'b0;
-      dcp_fch_load_done <= 1'b0;
-    end else begin
-      dcp_fch_load_done <= load_fire && word.last;
-      if (dispatch_fire && dispatch_new) begin
-        load_active_q <= 1'b1;
-        load_slot_q   <= decode_slot_q;
-        load_ring_q   <= (fch_dcp_dispatch.source == SOURCE_RING);
-      end else if (load_fire && word.last) begin
-        load_active_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (load_fire) begin
-      for (int j = 0; j < QUAD_WORDS; j++) begin
-        if (32'({word.index, 2'(j)}) < RECORD_WORDS) begin
-          record_q[load_slot_q][QUAD_WORDS*word.index+j] <= word.data[j];
-        end
-      end
-    end
-  end
-
-  // Quad register for the CRC and prefix stage
-  logic                 crc_valid_s1;
-  logic                 crc_slot_s1;
-  logic                 crc_first_s1;
-  logic                 crc_last_s1;
-  logic                 crc_full_s1;
-  logic [QUAD_BITS-1:0] crc_quad_s1;
-  logic [    CRC_W-1:0] crc_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) crc_valid_s1 <= 1'b0;
-    else crc_valid_s1 <= load_fire;
-  end
-
-  always_ff @(posedge clk) begin
-    if (load_fire) begin
-      crc_slot_s1  <= load_slot_q;
-      crc_first_s1 <= (word.index == '0);
-      crc_last_s1  <= word.last;
-      crc_full_s1  <= word_present[QUAD_WORDS-1];
-      crc_quad_s1  <= word.data;
-    end
-  end
-
-  // CRC over the loaded sectors, the CRC field read as zero
-  logic [ CRC_W-1:0] crc_start;
-  logic [WORD_W-1:0] crc_word0;
-  logic [ CRC_W-1:0] crc_half;
-  logic [ CRC_W-1:0] crc_full;
-  logic [ CRC_W-1:0] crc_next;
-
-  assign crc_start = crc_first_s1 ? crc_seed(
-      slot_pos_q[crc_slot_s1], slot_tag_q[crc_slot_s1]
-  ) : crc_q;
-  assign crc_word0 = crc_first_s1 ? {crc_quad_s1[WORD_W-1:64], 16'h0000, crc_quad_s1[47:0]} :
-                     crc_quad_s1[WORD_W-1:0];
-  assign crc_half = crc_word_parallel(
-      crc_word_parallel(crc_start, crc_word0), crc_quad_s1[2*WORD_W-1:WORD_W]
+  bdn_decompressor_load #(
+      .COLS        (COLS),
+      .ROWS        (ROWS),
+      .DEPTH_NARROW(DEPTH_NARROW),
+      .DEPTH_WIDE  (DEPTH_WIDE),
+      .ESCAPE      (ESCAPE),
+      .BIT_ADDR_W  (BIT_ADDR_W),
+      .RECORD_WORDS(RECORD_WORDS)
+  ) u_load (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .depth10            (depth10),
+      .load_start         (dispatch_fire && dispatch_new),
+      .load_start_slot    (decode_slot_q),
+      .load_start_ring    (fch_dcp_dispatch.source == SOURCE_RING),
+      .load_start_sectors (fch_dcp_dispatch.header.sectors),
+      .slot_pos           (slot_pos_q),
+      .slot_mode          (slot_mode),
+      .slot_sectors       (slot_sectors),
+      .slot_tag           (slot_tag_q),
+      .rng_dcp_word_valid (rng_dcp_word_valid),
+      .rng_dcp_word       (rng_dcp_word),
+      .fch_dcp_word_valid (fch_dcp_word_valid),
+      .fch_dcp_word       (fch_dcp_word),
+      .dcp_fch_load_done  (dcp_fch_load_done),
+      .load_active        (load_active_q),
+      .load_first         (load_first),
+      .load_slot          (load_slot),
+      .prefix_valid       (prefix_valid),
+      .prefix_slot        (prefix_slot),
+      .slot_record        (slot_record),
+      .slot_words         (slot_words),
+      .slot_loaded        (slot_loaded),
+      .slot_start         (slot_start),
+      .slot_total         (slot_total),
+      .slot_verify_sectors(slot_verify_sectors),
+      .decide_valid       (decide_valid),
+      .decide_slot        (decide_slot),
+      .decide_cause       (decide_cause),
+      .decide_verify      (decide_verify)
   );
-  assign crc_full = crc_word_parallel(
-      crc_word_parallel(
-          crc_half, crc_quad_s1[3*WORD_W-1:2*WORD_W]
-      ),
-      crc_quad_s1[4*WORD_W-1:3*WORD_W]
-  );
-  assign crc_next = crc_full_s1 ? crc_full : crc_half;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) crc_q <= '0;
-    else if (crc_valid_s1) crc_q <= crc_next;
-  end
-
-  // Prefix: lane offsets and length ranges
-  logic [ROWS-1:0][LENGTH_W-1:0] lengths;
-  logic [ROWS-1:1][BIT_ADDR_W-1:0] starts;
-  logic [BIT_ADDR_W-1:0] total;
-  logic lengths_ok;
-  logic prefix_zero;
-  logic prefix_range;
-  tile_mode_e prefix_mode;
-
-  assign lengths = crc_quad_s1[ROWS*LENGTH_W-1:0];
-  assign prefix_mode = slot_header_q[crc_slot_s1].mode;
-
-  always_comb begin
-    logic [BIT_ADDR_W-1:0] offset;
-    offset = BIT_ADDR_W'(PREFIX_W) + BIT_ADDR_W'(lengths[0]);
-    for (int r = 1; r < ROWS; r++) begin
-      starts[r] = offset;
-      offset = offset + BIT_ADDR_W'(lengths[r]);
-    end
-    total = offset;
-  end
-
-  always_comb begin
-    logic [LENGTH_W-1:0] raw_length;
-    logic [LENGTH_W-1:0] max_length;
-    raw_length = depth10 ? LENGTH_W'(COLS * DEPTH_WIDE) : LENGTH_W'(COLS * DEPTH_NARROW);
-    max_length = depth10 ? LENGTH_W'(COLS * (ESCAPE + DEPTH_WIDE)) :
-                           LENGTH_W'(COLS * (ESCAPE + DEPTH_NARROW));
-    lengths_ok = 1'b1;
-    prefix_zero = 1'b1;
-    prefix_range = 1'b1;
-    for (int r = 0; r < ROWS; r++) begin
-      prefix_zero  = prefix_zero && lengths[r] == '0;
-      prefix_range = prefix_range && lengths[r] >= LENGTH_W'(COLS) && lengths[r] <= max_length;
-      unique case (prefix_mode)
-        MODE_CONSTANT: lengths_ok = lengths_ok && lengths[r] == '0;
-        MODE_RAW: lengths_ok = lengths_ok && lengths[r] == raw_length;
-        MODE_COMPRESSED:
-        lengths_ok = lengths_ok && lengths[r] >= LENGTH_W'(COLS) && lengths[r] <= max_length;
-        default: lengths_ok = 1'b0;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (crc_valid_s1 && crc_first_s1) begin
-      slot_start_q[crc_slot_s1]      <= starts;
-      slot_total_q[crc_slot_s1]      <= total;
-      slot_lengths_ok_q[crc_slot_s1] <= lengths_ok;
-    end
-    if (crc_valid_s1 && crc_last_s1) begin
-      slot_crc_bad_q[crc_slot_s1] <= (crc_next != record_q[crc_slot_s1][0][63:48]);
-    end
-  end
-
-  // Prefix on its own, for the verify request
-  always_ff @(posedge clk) begin
-    if (crc_valid_s1 && crc_first_s1) slot_prefix_zero_q[crc_slot_s1] <= prefix_zero;
-    if (crc_valid_s1 && crc_first_s1) slot_prefix_range_q[crc_slot_s1] <= prefix_range;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_ecc_q    <= '0;
-      slot_loaded_q <= '0;
-    end else begin
-      for (int s = 0; s < SLOTS; s++) begin
-        if (slot_clear[s]) slot_loaded_q[s] <= '0;
-        else if (load_fire && load_slot_q == 1'(s)) begin
-          slot_loaded_q[s] <= WORD_INDEX_W'({word.index, 2'b00}) + WORD_INDEX_W'(QUAD_WORDS);
-        end
-        if (slot_clear[s]) slot_ecc_q[s] <= 1'b0;
-        else if (load_fire && load_slot_q == 1'(s) && |(word.ecc_double & word_present)) begin
-          slot_ecc_q[s] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  // Check decision, one cycle after the last quad's CRC
-  logic decide_valid_q;
-  logic decide_slot_q;
-  logic [SECTORS_W-1:0] implied_sectors;
-  logic prefix_ok;
-  logic prefix_legal;
-  logic [SECTORS_W-1:0] prefix_sectors;
-  logic decide_verify;
-  fault_cause_e decide_cause;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      decide_valid_q <= 1'b0;
-      decide_slot_q  <= 1'b0;
-    end else begin
-      decide_valid_q <= crc_valid_s1 && crc_last_s1;
-      if (crc_valid_s1 && crc_last_s1) decide_slot_q <= crc_slot_s1;
-    end
-  end
-
-  always_comb begin
-    logic [BIT_ADDR_W-9:0] rounded;
-    rounded = slot_total_q[decide_slot_q][BIT_ADDR_W-1:8] +
-              (BIT_ADDR_W - 8)'(slot_total_q[decide_slot_q][7:0] != '0);
-    unique case (slot_header_q[decide_slot_q].mode)
-      MODE_CONSTANT: implied_sectors = SECTORS_W'(1);
-      MODE_RAW:
-      implied_sectors = depth10 ? SECTORS_W'(RAW_SECTORS_WIDE) : SECTORS_W'(RAW_SECTORS_NARROW);
-      default:
-      implied_sectors = (rounded[BIT_ADDR_W-9:SECTORS_W] != '0) ? '0 : rounded[SECTORS_W-1:0];
-    endcase
-    prefix_ok = slot_lengths_ok_q[decide_slot_q] &&
-                implied_sectors == slot_header_q[decide_slot_q].sectors;
-
-    // A prefix that disagrees with its header but makes a legal record on its
-    // own is handed to the fetch engine for a verify read
-    prefix_sectors = slot_prefix_zero_q[decide_slot_q] ? SECTORS_W'(1) : rounded[SECTORS_W-1:0];
-    prefix_legal = slot_prefix_zero_q[decide_slot_q] || (slot_prefix_range_q[decide_slot_q] &&
-        rounded[BIT_ADDR_W-9:SECTORS_W] == '0 &&
-        rounded[SECTORS_W-1:0] <= (depth10 ? SECTORS_W'(RAW_SECTORS_WIDE) :
-                                             SECTORS_W'(RAW_SECTORS_NARROW)));
-    decide_verify = !slot_ecc_q[decide_slot_q] && !prefix_ok && prefix_legal;
-
-    if (slot_ecc_q[decide_slot_q]) decide_cause = CAUSE_ECC;
-    else if (!prefix_ok) decide_cause = CAUSE_LENGTH;
-    else if (slot_crc_bad_q[decide_slot_q]) decide_cause = CAUSE_CRC;
-    else decide_cause = CAUSE_NONE;
-  end
-
-  always_ff @(posedge clk) begin
-    if (decide_valid_q && decide_verify) slot_verify_sectors_q[decide_slot_q] <= prefix_sectors;
-  end
 
   // Parsers
   logic [ ROWS-1:0]                                   parse_slot_q;
@@ -435,8 +256,8 @@ module bdn_decompressor
       end
       // Parsing starts before the load ends. Lane 0 starts at the prefix end,
       // and the other lanes once the first quad has given their offsets.
-      if (load_fire && word.index == '0) parse_pending_q[load_slot_q][0] <= 1'b1;
-      if (crc_valid_s1 && crc_first_s1) parse_pending_q[crc_slot_s1][ROWS-1:1] <= '1;
+      if (load_first) parse_pending_q[load_slot][0] <= 1'b1;
+      if (prefix_valid) parse_pending_q[prefix_slot][ROWS-1:1] <= '1;
     end
   end
 
@@ -458,8 +279,8 @@ module bdn_decompressor
         index = word_index + WORD_ADDR_W'(j);
         fetch_words[r][j] = '0;
         for (int w = 0; w < RECORD_WORDS; w++) begin
-          if (index == WORD_ADDR_W'(w) && WORD_INDEX_W'(w) < slot_words_q[fetch_slot]) begin
-            fetch_words[r][j] = record_q[fetch_slot][w];
+          if (index == WORD_ADDR_W'(w) && WORD_INDEX_W'(w) < slot_words[fetch_slot]) begin
+            fetch_words[r][j] = slot_record[fetch_slot][w];
           end
         end
       end
@@ -468,12 +289,12 @@ module bdn_decompressor
     if (r == 0) begin : g_first
       assign start = BIT_ADDR_W'(PREFIX_W);
     end else begin : g_rest
-      assign start = slot_start_q[slot][r];
+      assign start = slot_start[slot][r];
     end
     if (r == ROWS - 1) begin : g_last
-      assign finish = slot_total_q[done_slot_q[r]];
+      assign finish = slot_total[done_slot_q[r]];
     end else begin : g_inner
-      assign finish = slot_start_q[done_slot_q[r]][r+1];
+      assign finish = slot_start[done_slot_q[r]][r+1];
     end
     assign row_length_ok[r] = (row_end[r] == finish);
 
@@ -487,11 +308,11 @@ module bdn_decompressor
     logic                   start_ready;
 
     assign words_needed = parse_word + WORD_ADDR_W'(3);
-    assign record_ready = (WORD_ADDR_W'(slot_loaded_q[!slot]) >= words_needed) ||
-                          (slot_loaded_q[!slot] >= slot_words_q[!slot]);
+    assign record_ready = (WORD_ADDR_W'(slot_loaded[!slot]) >= words_needed) ||
+                          (slot_loaded[!slot] >= slot_words[!slot]);
     assign start_words_needed = start[BIT_ADDR_W-1:7] + WORD_ADDR_W'(3);
-    assign start_ready = (WORD_ADDR_W'(slot_loaded_q[slot]) >= start_words_needed) ||
-                         (slot_loaded_q[slot] >= slot_words_q[slot]);
+    assign start_ready = (WORD_ADDR_W'(slot_loaded[slot]) >= start_words_needed) ||
+                         (slot_loaded[slot] >= slot_words[slot]);
 
     bdn_decompressor_parser #(
         .BIT_ADDR_W    (BIT_ADDR_W),
@@ -567,10 +388,10 @@ module bdn_decompressor
     for (int r = 0; r < ROWS; r++) begin
       if (row_done[r] && !row_length_ok[r]) fault_raise[done_slot_q[r]] = 1'b1;
     end
-    if (decide_valid_q && decide_cause != CAUSE_NONE) begin
-      fault_raise[decide_slot_q] = 1'b1;
-      fault_raise_cause[decide_slot_q] = decide_cause;
-      fault_raise_verify[decide_slot_q] = decide_verify;
+    if (decide_valid && decide_cause != CAUSE_NONE) begin
+      fault_raise[decide_slot] = 1'b1;
+      fault_raise_cause[decide_slot] = decide_cause;
+      fault_raise_verify[decide_slot] = decide_verify;
     end
   end
 
@@ -608,7 +429,7 @@ module bdn_decompressor
           slot_fault_q[s]   <= 1'b0;
           slot_cause_q[s]   <= CAUSE_NONE;
         end else begin
-          if (decide_valid_q && decide_slot_q == 1'(s)) slot_checked_q[s] <= 1'b1;
+          if (decide_valid && decide_slot == 1'(s)) slot_checked_q[s] <= 1'b1;
           if (fault_raise[s] && !slot_fault_q[s]) begin
             slot_fault_q[s]  <= 1'b1;
             slot_cause_q[s]  <= fault_raise_cause[s];
@@ -638,7 +459,7 @@ module bdn_decompressor
   assign dcp_fch_mark_cause = slot_cause_q[mark_slot];
   assign dcp_fch_verify_valid = |slot_verify_q;
   assign dcp_fch_verify.pos = slot_pos_q[verify_slot];
-  assign dcp_fch_verify.sectors = slot_verify_sectors_q[verify_slot];
+  assign dcp_fch_verify.sectors = slot_verify_sectors[verify_slot];
 
   // Reconstruction wavefront
   logic [ROWS-1:1] wave_q;

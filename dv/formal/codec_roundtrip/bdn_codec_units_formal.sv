@@ -494,8 +494,8 @@ module bdn_codec_units_formal
       for (int t = 0; t < TILES; t++) begin
         if (record_done_q[t]) assert (record_q[t][0][PREFIX_W-1-:CRC_W] == record_crc[t]);
         if (loaded_q[t] && t < 2) begin
-          assert (u_dcp.record_q[t%2][0] == record_q[t][0]);
-          assert (u_dcp.record_q[t%2][1] == record_q[t][1]);
+          assert (u_dcp.slot_record[t%2][0] == record_q[t][0]);
+          assert (u_dcp.slot_record[t%2][1] == record_q[t][1]);
           assert (u_dcp.slot_pos_q[t%2] == pos_q[t]);
         end
         for (int r = 0; r < ROWS; r++) begin

@@ -46,10 +46,10 @@ cover: read_slang --top bdn_codec_roundtrip_formal -G STALLS=6 -G RESIDUAL_DEPTH
 stall: read_slang --top bdn_codec_roundtrip_formal -G STALLS=2 -G RESIDUAL_DEPTH=2 bdn_pkg.sv bdn_ram_1r1w.sv bdn_fifo.sv bdn_compressor_lane.sv bdn_decompressor_parser.sv bdn_decompressor_lane.sv bdn_codec_roundtrip_formal.sv
 raw: read_slang --top bdn_codec_roundtrip_formal -G RECORD_MODE=2 bdn_pkg.sv bdn_ram_1r1w.sv bdn_fifo.sv bdn_compressor_lane.sv bdn_decompressor_parser.sv bdn_decompressor_lane.sv bdn_codec_roundtrip_formal.sv
 constant: read_slang --top bdn_codec_roundtrip_formal -G RECORD_MODE=3 bdn_pkg.sv bdn_ram_1r1w.sv bdn_fifo.sv bdn_compressor_lane.sv bdn_decompressor_parser.sv bdn_decompressor_lane.sv bdn_codec_roundtrip_formal.sv
-units: read_slang --top bdn_codec_units_formal bdn_pkg.sv bdn_ram_1r1w.sv bdn_fifo.sv bdn_compressor_lane.sv bdn_compressor_assembler.sv bdn_compressor.sv bdn_decompressor_parser.sv bdn_decompressor_lane.sv bdn_decompressor_output.sv bdn_decompressor.sv bdn_codec_units_formal.sv
-units_hold: read_slang --top bdn_codec_units_formal -G HOLDS=4 bdn_pkg.sv bdn_ram_1r1w.sv bdn_fifo.sv bdn_compressor_lane.sv bdn_compressor_assembler.sv bdn_compressor.sv bdn_decompressor_parser.sv bdn_decompressor_lane.sv bdn_decompressor_output.sv bdn_decompressor.sv bdn_codec_units_formal.sv
-units_two: read_slang --top bdn_codec_units_formal -G TILES=2 -G FINISH_BY=52 bdn_pkg.sv bdn_ram_1r1w.sv bdn_fifo.sv bdn_compressor_lane.sv bdn_compressor_assembler.sv bdn_compressor.sv bdn_decompressor_parser.sv bdn_decompressor_lane.sv bdn_decompressor_output.sv bdn_decompressor.sv bdn_codec_units_formal.sv
-units_cover: read_slang --top bdn_codec_units_formal bdn_pkg.sv bdn_ram_1r1w.sv bdn_fifo.sv bdn_compressor_lane.sv bdn_compressor_assembler.sv bdn_compressor.sv bdn_decompressor_parser.sv bdn_decompressor_lane.sv bdn_decompressor_output.sv bdn_decompressor.sv bdn_codec_units_formal.sv
+units: read_slang --top bdn_codec_units_formal bdn_pkg.sv bdn_ram_1r1w.sv bdn_fifo.sv bdn_compressor_lane.sv bdn_compressor_assembler.sv bdn_compressor.sv bdn_decompressor_parser.sv bdn_decompressor_lane.sv bdn_decompressor_output.sv bdn_decompressor_load.sv bdn_decompressor.sv bdn_codec_units_formal.sv
+units_hold: read_slang --top bdn_codec_units_formal -G HOLDS=4 bdn_pkg.sv bdn_ram_1r1w.sv bdn_fifo.sv bdn_compressor_lane.sv bdn_compressor_assembler.sv bdn_compressor.sv bdn_decompressor_parser.sv bdn_decompressor_lane.sv bdn_decompressor_output.sv bdn_decompressor_load.sv bdn_decompressor.sv bdn_codec_units_formal.sv
+units_two: read_slang --top bdn_codec_units_formal -G TILES=2 -G FINISH_BY=52 bdn_pkg.sv bdn_ram_1r1w.sv bdn_fifo.sv bdn_compressor_lane.sv bdn_compressor_assembler.sv bdn_compressor.sv bdn_decompressor_parser.sv bdn_decompressor_lane.sv bdn_decompressor_output.sv bdn_decompressor_load.sv bdn_decompressor.sv bdn_codec_units_formal.sv
+units_cover: read_slang --top bdn_codec_units_formal bdn_pkg.sv bdn_ram_1r1w.sv bdn_fifo.sv bdn_compressor_lane.sv bdn_compressor_assembler.sv bdn_compressor.sv bdn_decompressor_parser.sv bdn_decompressor_lane.sv bdn_decompressor_output.sv bdn_decompressor_load.sv bdn_decompressor.sv bdn_codec_units_formal.sv
 bmc: prep -top bdn_codec_roundtrip_formal
 stall: prep -top bdn_codec_roundtrip_formal
 raw: prep -top bdn_codec_roundtrip_formal
@@ -85,6 +85,7 @@ rtl/units/bdn_decompressor_lane.sv
 rtl/units/bdn_compressor_assembler.sv
 rtl/units/bdn_compressor.sv
 rtl/units/bdn_decompressor_output.sv
+rtl/units/bdn_decompressor_load.sv
 rtl/units/bdn_decompressor.sv
 dv/formal/codec_roundtrip/bdn_codec_roundtrip_formal.sv
 dv/formal/codec_roundtrip/bdn_codec_units_formal.sv

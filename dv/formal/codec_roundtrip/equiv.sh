@@ -15,7 +15,7 @@ declare -A sources=(
     rtl/units/bdn_compressor_assembler.sv rtl/units/bdn_compressor.sv"
   [bdn_decompressor]="rtl/lib/bdn_fifo.sv rtl/units/bdn_decompressor_parser.sv
     rtl/units/bdn_decompressor_lane.sv rtl/units/bdn_decompressor_output.sv
-    rtl/units/bdn_decompressor.sv"
+    rtl/units/bdn_decompressor_load.sv rtl/units/bdn_decompressor.sv"
 )
 
 failed=0
@@ -23,13 +23,18 @@ for top in "${units[@]}"; do
   work=$root/${BUILD:-build}/equiv_default/$top
   rm -rf "$work"
   mkdir -p "$work/gold" "$work/gate"
+  # A file that the revision does not have yet is left out of its side
   for file in rtl/bdn_pkg.sv ${sources[$top]}; do
-    git -C "$root" show "$revision:$file" >"$work/gold/$(basename "$file")"
+    if git -C "$root" cat-file -e "$revision:$file" 2>/dev/null; then
+      git -C "$root" show "$revision:$file" >"$work/gold/$(basename "$file")"
+    fi
     cp "$root/$file" "$work/gate/$(basename "$file")"
   done
   {
     for side in gold gate; do
-      echo "read_slang --top $top $(for f in rtl/bdn_pkg.sv ${sources[$top]}; do printf '%s ' "$work/$side/$(basename "$f")"; done)"
+      echo "read_slang --top $top $(for f in rtl/bdn_pkg.sv ${sources[$top]}; do
+        [ -f "$work/$side/$(basename "$f")" ] && printf '%s ' "$work/$side/$(basename "$f")"
+      done)"
       echo "prep -top $top"
       echo "flatten"
       echo "memory_map"

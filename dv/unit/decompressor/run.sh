@@ -23,7 +23,8 @@ verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --top-module tb_decompressor --Mdir "$build/obj" --build-jobs 2 -o tb_decompressor ${VERILATOR_COVERAGE_FLAGS:-} \
   "$root/rtl/bdn_pkg.sv" "$root/rtl/lib/bdn_fifo.sv" \
   "$root/rtl/units/bdn_decompressor_parser.sv" "$root/rtl/units/bdn_decompressor_lane.sv" \
-  "$root/rtl/units/bdn_decompressor_output.sv" "$root/rtl/units/bdn_decompressor.sv" \
+  "$root/rtl/units/bdn_decompressor_output.sv" "$root/rtl/units/bdn_decompressor_load.sv" \
+  "$root/rtl/units/bdn_decompressor.sv" "$root/rtl/check/bdn_decompressor_load_check.sv" \
   "$root/rtl/check/bdn_decompressor_check.sv" "$here/tb_decompressor.sv" > "$build/build.log" 2>&1 ||
   { tail -30 "$build/build.log"; exit 3; }
 
