@@ -475,19 +475,21 @@ def decode_substream(reader, depth, params):
     return values
 
 
-def decode_tile(header, words, plane, row, col, ref_tag, depth, params=None):
+def decode_tile(header, words, plane, row, col, ref_tag, depth, params=None, header_checks=True):
     """Decode one tile read with the record checks of the tile format.
 
     words are the loaded record words (only the first 2 * header sectors
     are used, missing words read as zero). Returns (samples, cause): samples
     is a (4, 32) int array, or None when the record could not be parsed, and
     cause is None or a fault_cause_e name. A length fault found after
-    parsing returns the parsed samples together with CAUSE_LENGTH."""
+    parsing returns the parsed samples together with CAUSE_LENGTH. With
+    header_checks false the header is taken as it is, as a decompressor
+    takes it, and only the record checks apply."""
     check_depth(depth)
     params = params or SPEC_PARAMS[depth]
 
     # Header
-    cause = check_header(header, ref_tag, depth)
+    cause = check_header(header, ref_tag, depth) if header_checks else None
     if cause:
         return None, cause
     h = parse_header(header)

@@ -41,25 +41,26 @@ def entry(case, header, mode, sectors, words, samples, source=RING, shared=0, sl
     return "\n".join(lines) + "\n"
 
 
-def decode(case, header, words):
-    samples, cause = codec.decode_tile(header, words, case.plane, case.row, case.col, case.tag, case.depth)
+def decode(case, header, words, header_checks=True):
+    samples, cause = codec.decode_tile(header, words, case.plane, case.row, case.col, case.tag, case.depth, header_checks=header_checks)
     if samples is None:
         return np.zeros((codec.TILE_ROWS, codec.TILE_COLS), dtype=np.int64), cause, CONCEALED
     return samples, cause, (EXACT if cause is None else PARTIAL)
 
 
-def verify_sectors(case, header, words):
+def verify_sectors(case, header, words, header_checks=True):
     """Sectors of the verify read the decompressor asks for, 0 for none."""
-    samples, cause = codec.decode_tile(header, words, case.plane, case.row, case.col, case.tag, case.depth)
+    samples, cause = codec.decode_tile(header, words, case.plane, case.row, case.col, case.tag, case.depth, header_checks=header_checks)
     if samples is not None or cause != "CAUSE_LENGTH":
         return 0
     return dram.prefix_sectors(codec.words_to_int(words[:1]), case.depth) or 0
 
 
-def faulted(case, header, words, source=RING, slverr=0):
+def faulted(case, header, words, source=RING, slverr=0, header_checks=True):
     """Entry of a corrupt record or header, the expected values from the model."""
-    samples, cause, outcome = decode(case, header, words)
-    return entry(case, header, *header_fields(header), words, samples, source, 0, slverr, -1, cause, outcome, verify_sectors(case, header, words))
+    samples, cause, outcome = decode(case, header, words, header_checks)
+    verify = verify_sectors(case, header, words, header_checks)
+    return entry(case, header, *header_fields(header), words, samples, source, 0, slverr, -1, cause, outcome, verify)
 
 
 def header_fields(header):
@@ -121,6 +122,14 @@ def directed(rng, depth):
                 flipped = header ^ (1 << (2 + a)) ^ (1 << (2 + b))
                 text.append(faulted(case, flipped, sized(words, other)))
                 break
+
+        # Two flipped sector bits that keep the parity and give 7 sectors,
+        # more than a raw record has. The header manager faults such a
+        # header, so only this bench sends one, with the model's record
+        # checks alone for the expected values.
+        if sectors == 4:
+            flipped = header ^ (1 << 2) ^ (1 << 3)
+            text.append(faulted(case, flipped, sized(words, 7), header_checks=False))
 
         # Mode flipped from compressed to raw at the raw sector count
         if sectors == raw:

@@ -240,7 +240,9 @@ module tb_decompressor;
 
   task automatic send_record(input tile_case_t c, input int reset_after);
     int quads;
+    // A header of more sectors than a raw record still fills only the slot
     quads = (2 * c.sectors + QUAD_WORDS - 1) / QUAD_WORDS;
+    if (quads > QUADS) quads = QUADS;
     for (int q = 0; q < quads; q++) begin
       load_word_t word;
       if (q == reset_after) begin
