@@ -331,7 +331,10 @@ the tile's rows, the samples of an input transfer and the samples of an output
 beat at each depth, and again the defaults give the block. Their defaults are
 checked against the units as they stood before the parameters were added with
 Yosys's equivalence passes (``dv/formal/codec_roundtrip/equiv.sh``, which
-takes the earlier revision as its argument). A record of the small tile keeps
+takes the earlier revision as its argument). The same script showed the
+decompressor equivalent to its revision before the record load moved into
+``bdn_decompressor_load``, with ``EQUIV_STRIP=u_load`` so that the moved flops
+keep their names after flattening. A record of the small tile keeps
 the block's layout: a 64-bit prefix with the CRC in bits 63 to 48 and a length
 field per row, 128-bit words and 256-bit sectors, so every record of a 4x2
 tile is one sector long.

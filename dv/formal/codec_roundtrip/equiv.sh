@@ -1,6 +1,8 @@
 #!/usr/bin/env bash
 # Proves the default build of the compressor and the decompressor equivalent
 # to their RTL at a given revision. Usage: equiv.sh <revision> [unit ...]
+# EQUIV_STRIP names an instance of the gate whose flattened names lose their
+# prefix, so that logic moved into a new submodule keeps the names it had.
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/../../.." && pwd)
@@ -30,13 +32,34 @@ for top in "${units[@]}"; do
     fi
     cp "$root/$file" "$work/gate/$(basename "$file")"
   done
+  read_side() {
+    echo "read_slang --top $top $(for f in rtl/bdn_pkg.sv ${sources[$top]}; do
+      [ -f "$work/$1/$(basename "$f")" ] && printf '%s ' "$work/$1/$(basename "$f")"
+    done)"
+    echo "prep -top $top"
+    echo "flatten"
+  }
+
+  # Renames of the stripped instance's names that the gate's top lacks
+  : >"$work/rename.ys"
+  if [ -n "${EQUIV_STRIP:-}" ]; then
+    { read_side gate; echo "tee -q -o $work/wires.txt select -list w:*"; } >"$work/wires.ys"
+    yosys -q "$work/wires.ys" >/dev/null 2>&1 || { echo "FAIL  $top (wire list)"; failed=1; continue; }
+    sed -e "s|^$top/||" "$work/wires.txt" | awk -v prefix="$EQUIV_STRIP." '
+      index($0, prefix) != 1 { top[$0] = 1; next }
+      { inner[substr($0, length(prefix) + 1)] = 1 }
+      END { for (name in inner) if (!(name in top)) printf "rename \\%s%s \\%s\n", prefix, name, name }
+    ' >"$work/rename.ys"
+  fi
+
   {
     for side in gold gate; do
-      echo "read_slang --top $top $(for f in rtl/bdn_pkg.sv ${sources[$top]}; do
-        [ -f "$work/$side/$(basename "$f")" ] && printf '%s ' "$work/$side/$(basename "$f")"
-      done)"
-      echo "prep -top $top"
-      echo "flatten"
+      read_side "$side"
+      if [ "$side" = gate ]; then
+        echo "cd $top"
+        cat "$work/rename.ys"
+        echo "cd"
+      fi
       echo "memory_map"
       echo "async2sync"
       echo "opt_clean"
