@@ -331,7 +331,10 @@ the tile's rows, the samples of an input transfer and the samples of an output
 beat at each depth, and again the defaults give the block. Their defaults are
 checked against the units as they stood before the parameters were added with
 Yosys's equivalence passes (``dv/formal/codec_roundtrip/equiv.sh``, which
-takes the earlier revision as its argument). A record of the small tile keeps
+takes the earlier revision as its argument). The same script showed the
+decompressor equivalent to its revision before the record load moved into
+``bdn_decompressor_load``, with ``EQUIV_STRIP=u_load`` so that the moved flops
+keep their names after flattening. A record of the small tile keeps
 the block's layout: a 64-bit prefix with the CRC in bits 63 to 48 and a length
 field per row, 128-bit words and 256-bit sectors, so every record of a 4x2
 tile is one sector long.
@@ -399,7 +402,12 @@ zero, and zeros from the record's end to its last sector's end
 (``assert_record_checks``). The decompressor's checker redoes the prefix and
 CRC checks on each record as it is loaded, and fails when a CRC fault or a
 verify request is raised for a record that passes them
-(``assert_crc_fault_cause``, ``assert_verify_cause``). It also times one tile
+(``assert_crc_fault_cause``, ``assert_verify_cause``). The record load has a
+checker of its own, which asserts that the quads of a load arrive in order and
+inside the record slot, that the last quad ends the words of the header's
+sector count, that a slot is not loaded again before its check decision, and
+that a verify request carries a length fault and a sector count that a record
+can have. The decompressor's checker also times one tile
 at a time from the take of its row 0, or from the last cycle in
 which a record load or the output held the unit, to the last pair of its last
 row, and fails past 28 cycles.
