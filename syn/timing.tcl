@@ -60,7 +60,9 @@ foreach inst [$block getInsts] {
 #
 # The stock flow buffers high-fanout and long nets with repair_design once
 # cells have locations. We give every cell the core's centre, so wires have
-# no length and only pin loads drive the repair, then time the result.
+# no length and only pin loads drive the repair, then time the result. No
+# placement parasitics are estimated, because the Steiner trees of the
+# block's reset and clock nets with every pin on one point take hours.
 set unrepaired_slack [sta::worst_slack_cmd max]
 initialize_floorplan -utilization 30 -aspect_ratio 1 -core_space 2 -site $::env(PLACE_SITE)
 set core [$block getCoreArea]
@@ -70,9 +72,7 @@ foreach inst [$block getInsts] {
   $inst setLocation $centre_x $centre_y
   $inst setPlacementStatus PLACED
 }
-estimate_parasitics -placement
 repair_design -verbose
-estimate_parasitics -placement
 
 # Path groups
 #
