@@ -20,6 +20,8 @@ class bdn_tb_env;
   int                     allowed_faults;
   int                     illegal_reads;
   int                     expected_overflow;
+  // Set by a test that places correctable ring errors and checks the count itself
+  bit                     ecc_injected;
   bdn_tb_fault_t          expected_faults         [$];
   // Causes logged per "tag/plane/row/col"
   int                     logged[string]              [$];
@@ -36,6 +38,7 @@ class bdn_tb_env;
     allowed_faults = 0;
     illegal_reads = 0;
     expected_overflow = 0;
+    ecc_injected = 1'b0;
     this.test = test;
     this.cfg = cfg;
     rng = new(seed * 3 + 1);
@@ -616,7 +619,8 @@ class bdn_tb_env;
     apb.read(12'h01C, value);
     if (value != expected_overflow) error($sformatf("FAULT_OVERFLOW %0d", value));
     apb.read(12'h020, value);
-    if (value != 0) error($sformatf("ECC_CORRECTED %0d with no injected error", value));
+    if (value != 0 && !ecc_injected)
+      error($sformatf("ECC_CORRECTED %0d with no injected error", value));
     apb.read(12'h024, value);
     if (value != cfg.expect_stale)
       error($sformatf("STALE_COUNT %0d, %0d expected", value, cfg.expect_stale));

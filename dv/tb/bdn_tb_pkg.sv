@@ -7,6 +7,7 @@ package bdn_tb_pkg;
   bit injected_r_beat;
 
   `include "bdn_tb_flip.svh"
+  `include "bdn_tb_ring_sweep.svh"
   `include "bdn_tb_random.svh"
   `include "bdn_tb_stats.svh"
   `include "bdn_tb_frame.svh"
@@ -18,6 +19,7 @@ package bdn_tb_pkg;
   `include "bdn_tb_case.svh"
   `include "bdn_tb_env.svh"
   `include "bdn_tb_directed.svh"
+  `include "bdn_tb_extra.svh"
   `include "bdn_tb_campaign.svh"
 
 endpackage

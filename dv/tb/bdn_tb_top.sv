@@ -108,6 +108,8 @@ module bdn_tb_top;
       .araddr      (dram_if.araddr)
   );
 
+  bdn_tb_ring_sweep u_ring_sweep (.clk(clk));
+
   bdn_tb_env  env;
   bdn_tb_case cfg;
   string      test;
@@ -146,7 +148,7 @@ module bdn_tb_top;
       $fatal(1, "case");
     end
     if (cfg.scenario != "") begin
-      bdn_tb_directed directed;
+      bdn_tb_extra directed;
       directed = new(apb_if, codec_if, dram_if, reset_if, test, seed, cfg);
       env = directed;
     end else if (cfg.campaign) begin

@@ -9,4 +9,5 @@ dv/tb/checkers/bdn_tb_cover_write.sv
 dv/tb/checkers/bdn_tb_cover_codec.sv
 dv/tb/checkers/bdn_tb_bind.sv
 dv/tb/bdn_tb_ring_flip.sv
+dv/tb/bdn_tb_ring_sweep.sv
 dv/tb/bdn_tb_top.sv

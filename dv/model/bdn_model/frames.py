@@ -8,6 +8,9 @@ import numpy as np
 # The gradients source differs from run to run even with a fixed seed, so it
 # is left out of the sources that tests draw from.
 LAVFI_SOURCES = ("testsrc2", "mandelbrot", "smptebars", "zoneplate")
+# testsrc2 under strong uniform noise, so that nearly every 8-bit tile is
+# stored raw (5 sectors). The noise filter is seeded, so frames repeat.
+NOISY_SOURCE = "testsrc2_noise"
 MAX_WIDTH = 2048
 
 
@@ -52,10 +55,13 @@ def lavfi_frames(source, width, height, depth, count=1, start=0, seed=0):
         options += f":seed={seed}"
     elif source == "zoneplate":
         options += ":kx2=64:ky2=64:kt=8"
+    graph = f"{source}={options}"
+    if source == NOISY_SOURCE:
+        graph = f"testsrc2={options},noise=alls=80:allf=u:all_seed={seed + 1}"
     pix_fmt = "nv12" if depth == 8 else "p010le"
     command = [
         ffmpeg, "-v", "error", "-nostdin",
-        "-f", "lavfi", "-i", f"{source}={options}",
+        "-f", "lavfi", "-i", graph,
         "-frames:v", str(start + count),
         "-pix_fmt", pix_fmt, "-f", "rawvideo", "-",
     ]
