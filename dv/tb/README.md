@@ -123,6 +123,11 @@ the verification document).
 | `shadow_rewrite` | A decoy descriptor armed behind a running job, then the shadow rewritten with the real one while armed | `STATUS.armed` kept, the active copy and the job are the rewritten ones |
 | `fault_log_race` | Six failed header rows of a 64-tile frame, so that 384 records stream into the log while the handler drains it | Every faulted tile read from the log or counted in `FAULT_OVERFLOW`, the log full at least once, `FAULT_COUNT` per cause |
 | `abort_verify` | Abort once the verify read of the first of five tiles with two flipped header bits is issued, then a normal job | The abort checks, no new DRAM request after the abort, and the length cause for every logged tile whose verify read was never issued |
+| `fault_once_irq` | A corrupt luma tile below the window read once and the interrupt serviced and cleared, the tile read again below the window, the window moved onto it so that its fill gets SLVERR, the tile read inside the window, then a corrupt chroma tile read, with the interrupt masked to the fault bits | No record, no count, no `fault_logged` and no interrupt from the repeats, the interrupt and one record for the other tile, `FAULT_COUNT` per cause |
+| `apb_after_reset` | Three resets, each followed by a TAGS write whose setup phase is sampled at the first, second or third rising edge after `rst_n` rises, with a codec write and read at the same edge, then a job | The write completes without PSLVERR once PREADY rises and reads back, both codec probes get SLVERR, `ILLEGAL_READS` and `REFUSED_WRITES` 1, no fault and no interrupt |
+| `retire_both_planes` | A 64x2048 frame whose first fills of luma row 1 and chroma row 0 are held for 2,500 cycles, moves of both windows onto those rows within a few reads, then skips of both planes far down followed by moves of both | Tiering check; the dispatch arm for both planes freeing at once, which `make coverage` shows |
+| `reject_fault_backlog` | Sixteen groups of four back-to-back single-tile writes rejected for a missing strobe while six failed header rows of a 64-tile frame stream 384 records, with the log read only at the end | Records plus `FAULT_OVERFLOW` count each faulted tile and each rejected burst once, `FAULT_COUNT` per cause, `REFUSED_WRITES` |
+| `ecc_saturate` | One bit flipped in every ring word (`bdn_tb_ring_sweep`) once the whole reference is in the ring, then every tile read once with isolated reads in the first job, and twice at full rate on five-sector records in the second | Every read a ring hit, `ECC_CORRECTED` equal to the words of the loaded records (twice the header's sector count per tile request) |
 | `perf_p010` | 1920x1088 P010 frame written at full rate, then read back at full rate | At least 3.8 samples per clock compressing and 7.2 decompressing |
 | `campaign_ci` | 300 injected faults over 8 jobs (see Fault campaign) | Every fault record, the read data of every reference tile, the target images, `FAULT_COUNT`, `STALE_COUNT` |
 | `detection_ci` | 1,000 corruptions of 4 to 16 record bits over 7 jobs | The same, and the detection figure |
@@ -179,7 +184,8 @@ concealed tiles are expected with SLVERR on every beat.
 
 A case with `scenario` runs a directed sequence from `bdn_tb_directed.svh`
 instead of the plain job loop (`abort`, `abort_switch`, `registers`,
-`counters`, `backlog`, `stale`, `parity`, `shadow_rewrite`, `log_race`), with
+`counters`, `backlog`, `stale`, `parity`, `shadow_rewrite`, `log_race`, and in
+`bdn_tb_extra.svh` `once_irq`, `apb_reset` and `ecc_sweep`), with
 `scenario_args` as its numbers. The
 abort checks are: the reads outstanding at the abort return each tile whole
 with OKAY or as concealment with SLVERR, a read and a write presented after
