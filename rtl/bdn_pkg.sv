@@ -245,6 +245,7 @@ package bdn_pkg;
     logic [SECTOR_W-1:0]     sector;
     logic [WORD_INDEX_W-1:0] index;
     logic [WORD_W-1:0]       data;
+    logic                    last;
   } fill_word_t;
 
   // Record load request into a decompressor

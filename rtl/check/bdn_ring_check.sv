@@ -14,6 +14,10 @@ module bdn_ring_check
     input logic                                              fch_rng_index_rd_demand,
     input logic                                              fch_rng_index_rd_plane,
     input logic                                              rng_fch_index_rd_valid,
+    input logic                                              index_rd_in_window,
+    input entry_state_e                                      index_rd_state,
+    input logic          [     SECTOR_W-1:0]                 index_rd_sector,
+    input logic          [    SECTORS_W-1:0]                 index_rd_sectors,
     input logic          [              1:0][     ROW_W-1:0] rng_fch_window_first,
     input logic          [              1:0][     ROW_W-1:0] rng_fch_tail_row,
     input logic                                              fch_rng_alloc_valid,
@@ -29,6 +33,7 @@ module bdn_ring_check
     input logic                                              fch_rng_fill_valid,
     input fill_word_t                                        fch_rng_fill_word,
     input logic                                              rng_fch_fill_ready,
+    input logic                                              rng_fch_fill_written,
     input logic                                              fch_rng_load_valid,
     input load_request_t                                     fch_rng_load_request,
     input logic                                              rng_fch_load_ready,
@@ -39,11 +44,18 @@ module bdn_ring_check
     input logic          [              1:0][    SECTOR_W:0] free,
     input logic                                              free_fire,
     input logic          [              8:0]                 free_total,
-    input logic                                              fill_wait,
+    input logic                                              accept,
+    input logic          [              1:0]                 fill_count,
+    input logic                                              fill_write,
     input logic          [              2:0]                 fill_bank,
+    input logic          [  BANK_ADDR_W-1:0]                 fill_row,
+    input logic                                              fill_last,
+    input logic                                              fill_wait,
     input logic          [DECOMPRESSORS-1:0]                 quad_grant,
     input logic          [DECOMPRESSORS-1:0][RING_BANKS-1:0] quad_banks
 );
+
+  localparam int unsigned FILL_QUEUE_DEPTH = 2;
 
   logic alloc_fire;
   logic [1:0][SECTOR_W-1:0] region_base;
@@ -263,9 +275,148 @@ module bdn_ring_check
   ))
   else $error("ring load request dropped before ready");
 
+  // Fill queue
+  // The ready seen by the fetch engine is the queue's room alone
+  a_fill_ready_from_queue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rng_fch_fill_ready == (accept && (fill_count != 2'(FILL_QUEUE_DEPTH))))
+  else $error("ring fill ready not taken from the fill queue");
+
+  // Words reach the banks in the order they were accepted. Every last word
+  // gives one written pulse, in the cycle after its bank write.
+  typedef struct packed {
+    logic [SECTOR_W:0] word;
+    logic              last;
+  } fill_shadow_t;
+
+  fill_shadow_t fill_shadow_q[$];
+  logic fill_order_q;
+  logic [2:0] lasts_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_shadow_q.delete();
+      fill_order_q <= 1'b0;
+      lasts_open_q <= '0;
+    end else begin
+      fill_order_q <= 1'b0;
+      if (fill_write) begin
+        if (fill_shadow_q.size() == 0 || fill_shadow_q[0].word != {fill_row, fill_bank}
+            || fill_shadow_q[0].last != fill_last) begin
+          fill_order_q <= 1'b1;
+        end
+        if (fill_shadow_q.size() != 0) void'(fill_shadow_q.pop_front());
+      end
+      if (fch_rng_fill_valid && rng_fch_fill_ready) begin
+        fill_shadow_q.push_back('{
+                                {
+                                  region_step
+                                  (
+                                      fch_rng_fill_word.sector,
+                                      (
+                                      SECTOR_W + 4
+                                      )'(
+                                      fch_rng_fill_word.index[3:1]
+                                      ),
+                                      fch_rng_fill_word.plane
+                                  ),
+                                  fch_rng_fill_word.index[0]
+                                },
+                                fch_rng_fill_word.last});
+      end
+      lasts_open_q <= lasts_open_q + 3'(fch_rng_fill_valid && rng_fch_fill_ready
+          && fch_rng_fill_word.last) - 3'(rng_fch_fill_written);
+    end
+  end
+
+  a_fill_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !fill_order_q)
+  else $error("ring fill word written out of order");
+
+  a_fill_written_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_write && fill_last |=> rng_fch_fill_written)
+  else $error("ring last fill word written without a written pulse");
+
+  a_fill_written_only :
+  assert property (@(posedge clk) disable iff (!rst_n) rng_fch_fill_written |-> $past(
+      fill_write && fill_last
+  ))
+  else $error("ring written pulse without a last word written");
+
+  a_fill_written_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (lasts_open_q <= 3'(FILL_QUEUE_DEPTH + 1)) && (!rng_fch_fill_written || lasts_open_q != '0))
+  else $error("ring written pulses do not match the last words accepted");
+
+  // Words written since their sector was handed out. A load is accepted only
+  // once every word of its record is in the banks, so none of its quad reads
+  // comes before a fill write, and a lookup inside the window reports a
+  // record present only from then on.
+  logic [RING_SECTORS-1:0] written_q[2];
+  logic [1:0] index_plane_q;
+  logic load_unwritten;
+  logic present_unwritten;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_q     <= '{default: '0};
+      index_plane_q <= '0;
+    end else begin
+      logic [RING_SECTORS-1:0] written[2];
+      logic [SECTOR_W-1:0] sector;
+      written = written_q;
+      index_plane_q <= {index_plane_q[0], fch_rng_index_rd_plane};
+      if (job_start) begin
+        written = '{default: '0};
+      end else if (alloc_fire) begin
+        for (int unsigned i = 0; i < 32'(fch_rng_alloc_sectors); i++) begin
+          sector = region_step(rng_fch_alloc_sector, (SECTOR_W + 4)'(i), fch_rng_alloc_plane);
+          written[0][sector] = 1'b0;
+          written[1][sector] = 1'b0;
+        end
+      end
+      if (fill_write) written[fill_bank[0]][{fill_row, fill_bank[2:1]}] = 1'b1;
+      written_q <= written;
+    end
+  end
+
+  always_comb begin
+    logic [SECTOR_W-1:0] sector;
+    load_unwritten = 1'b0;
+    sector = '0;
+    if (fch_rng_load_valid && rng_fch_load_ready) begin
+      for (int unsigned i = 0; i < 32'(fch_rng_load_request.sectors); i++) begin
+        sector = region_step(fch_rng_load_request.sector, (SECTOR_W + 4)'(i),
+                             fch_rng_load_request.plane);
+        if (!written_q[0][sector] || !written_q[1][sector]) load_unwritten = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    logic [SECTOR_W-1:0] sector;
+    present_unwritten = 1'b0;
+    sector = '0;
+    if (rng_fch_index_rd_valid && index_rd_in_window && index_rd_state == ENTRY_PRESENT) begin
+      for (int unsigned i = 0; i < 32'(index_rd_sectors); i++) begin
+        sector = region_step(index_rd_sector, (SECTOR_W + 4)'(i), index_plane_q[1]);
+        if (!written_q[0][sector] || !written_q[1][sector]) present_unwritten = 1'b1;
+      end
+    end
+  end
+
+  a_load_reads_written :
+  assert property (@(posedge clk) disable iff (!rst_n) !load_unwritten)
+  else $error("ring load accepted before every word of its record was written");
+
+  a_present_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n) !present_unwritten)
+  else $error("ring lookup reports a record present before its last word is written");
+
   // Banks
   a_fill_waits_once :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_wait |-> rng_fch_fill_ready)
+  assert property (@(posedge clk) disable iff (!rst_n) fill_wait |-> fill_write)
   else $error("ring fill refused twice in a row");
 
   a_quads_disjoint :
@@ -276,8 +427,7 @@ module bdn_ring_check
   for (genvar unit = 0; unit < DECOMPRESSORS; unit++) begin : g_unit
     a_fill_bank_free :
     assert property (@(posedge clk) disable iff (!rst_n)
-        fch_rng_fill_valid && rng_fch_fill_ready && quad_grant[unit]
-        |-> !quad_banks[unit][fill_bank])
+        fill_write && quad_grant[unit] |-> !quad_banks[unit][fill_bank])
     else $error("fill and load granted the same bank");
 
     a_quad_order :
@@ -346,6 +496,10 @@ bind bdn_ring bdn_ring_check u_ring_check (
     .fch_rng_index_rd_demand(fch_rng_index_rd_demand),
     .fch_rng_index_rd_plane (fch_rng_index_rd_pos.plane),
     .rng_fch_index_rd_valid (rng_fch_index_rd_valid),
+    .index_rd_in_window     (rng_fch_index_rd_result.in_window),
+    .index_rd_state         (rng_fch_index_rd_result.entry.state),
+    .index_rd_sector        (rng_fch_index_rd_result.entry.sector),
+    .index_rd_sectors       (rng_fch_index_rd_result.entry.header.sectors),
     .rng_fch_window_first   (rng_fch_window_first),
     .rng_fch_tail_row       (rng_fch_tail_row),
     .fch_rng_alloc_valid    (fch_rng_alloc_valid),
@@ -361,6 +515,7 @@ bind bdn_ring bdn_ring_check u_ring_check (
     .fch_rng_fill_valid     (fch_rng_fill_valid),
     .fch_rng_fill_word      (fch_rng_fill_word),
     .rng_fch_fill_ready     (rng_fch_fill_ready),
+    .rng_fch_fill_written   (rng_fch_fill_written),
     .fch_rng_load_valid     (fch_rng_load_valid),
     .fch_rng_load_request   (fch_rng_load_request),
     .rng_fch_load_ready     (rng_fch_load_ready),
@@ -371,8 +526,13 @@ bind bdn_ring bdn_ring_check u_ring_check (
     .free                   (u_alloc.free_q),
     .free_fire              (u_alloc.free_fire),
     .free_total             (u_alloc.free_total),
+    .accept                 (accept_q),
+    .fill_count             (u_fill_queue.count_q),
+    .fill_write             (fill_write),
+    .fill_bank              (fill_head.bank),
+    .fill_row               (fill_head.row),
+    .fill_last              (fill_head.last),
     .fill_wait              (fill_wait_q),
-    .fill_bank              (fill_bank),
     .quad_grant             (quad_grant),
     .quad_banks             (quad_banks)
 );

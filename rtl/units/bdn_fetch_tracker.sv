@@ -484,7 +484,8 @@ module bdn_fetch_tracker
           plane: event_q.pos.plane,
           sector: event_q.sector,
           index: event_q.beat,
-          data: event_q.data
+          data: event_q.data,
+          last: event_q.last
       };
 
   // Faults

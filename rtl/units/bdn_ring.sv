@@ -1,9 +1,9 @@
 // Ring tier. Prefetched records sit in eight SECDED banks split into a luma
 // and a chroma region, with the tile index and windows beside them. Fill
-// writes and quad loads for the two decompressors share the banks each cycle,
-// where loads go first unless the fill was turned away in the cycle before, so
-// a fill never waits more than one cycle. Loaded quads leave three cycles
-// after the request: accept, bank read, then correction and routing.
+// words wait in a two-entry queue, and its head shares the banks with the
+// quad loads of the two decompressors, where loads go first unless the head
+// was turned away in the cycle before. Loaded quads leave three cycles after
+// the request: accept, bank read, then correction and routing.
 
 module bdn_ring
   import bdn_pkg::*;
@@ -39,6 +39,7 @@ module bdn_ring
     input  logic                                         fch_rng_fill_valid,
     input  fill_word_t                                   fch_rng_fill_word,
     output logic                                         rng_fch_fill_ready,
+    output logic                                         rng_fch_fill_written,
     input  logic                                         fch_rng_load_valid,
     input  load_request_t                                fch_rng_load_request,
     output logic                                         rng_fch_load_ready,
@@ -48,6 +49,14 @@ module bdn_ring
 );
 
   localparam int unsigned PENDING_W = 10;
+  localparam int unsigned FILL_QUEUE_DEPTH = 2;
+
+  typedef struct packed {
+    logic [2:0]             bank;
+    logic [BANK_ADDR_W-1:0] row;
+    logic [CODE_W-1:0]      code;
+    logic                   last;
+  } fill_entry_t;
 
   logic [1:0][SECTOR_W:0] region_end_q;
   logic [1:0][SECTOR_W:0] region_size_q;
@@ -62,11 +71,14 @@ module bdn_ring
   logic [SECTOR_W:0] fill_sector;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [1:0] fill_sector_low;
-  logic [2:0] fill_bank;
-  logic [BANK_ADDR_W-1:0] fill_row;
-  logic [CODE_W-1:0] fill_code;
+  fill_entry_t fill_push;
+  logic fill_room;
   logic fill_fire;
+  logic fill_head_valid;
+  fill_entry_t fill_head;
+  logic fill_write;
   logic fill_wait_q;
+  logic fill_written_q;
   logic accept_q;
 
   logic [DECOMPRESSORS-1:0] load_request_valid;
@@ -172,18 +184,42 @@ module bdn_ring
       .alc_idx_free_slot      (alc_idx_free_slot)
   );
 
-  // Fill address
+  // Fill address and code
   // The wrap takes away a whole number of bank rows, so the bank comes from
-  // the low bits alone and the ready path skips the wrap compare.
+  // the low bits alone.
   assign fill_plane = fch_rng_fill_word.plane;
   assign fill_sum = {1'b0, fch_rng_fill_word.sector}
       + (SECTOR_W + 1)'(fch_rng_fill_word.index[3:1]);
   assign fill_sector = (fill_sum >= region_end_q[fill_plane]) ? fill_sum - region_size_q[fill_plane]
       : fill_sum;
   assign fill_sector_low = fch_rng_fill_word.sector[1:0] + fch_rng_fill_word.index[2:1];
-  assign fill_bank = {fill_sector_low, fch_rng_fill_word.index[0]};
-  assign fill_row = fill_sector[SECTOR_W-1:2];
-  assign fill_code = secded_encode(fch_rng_fill_word.data);
+  assign fill_push.bank = {fill_sector_low, fch_rng_fill_word.index[0]};
+  assign fill_push.row = fill_sector[SECTOR_W-1:2];
+  assign fill_push.code = secded_encode(fch_rng_fill_word.data);
+  assign fill_push.last = fch_rng_fill_word.last;
+
+  // Fill queue
+  // The ready the fetch engine sees is the queue's room, taken from its count
+  // flops, so the bank arbitration stays off the fetch engine's event path.
+  assign rng_fch_fill_ready = accept_q && fill_room;
+  assign fill_fire = fch_rng_fill_valid && rng_fch_fill_ready;
+
+  bdn_fifo #(
+      .WIDTH($bits(fill_entry_t)),
+      .DEPTH(FILL_QUEUE_DEPTH)
+  ) u_fill_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(fill_fire),
+      .push_data (fill_push),
+      .push_ready(fill_room),
+      .pop_valid (fill_head_valid),
+      .pop_data  (fill_head),
+      .pop_ready (fill_write),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count     ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
 
   // Load engines
   for (genvar unit = 0; unit < DECOMPRESSORS; unit++) begin : g_load
@@ -216,7 +252,7 @@ module bdn_ring
   always_comb begin
     banks_taken = '0;
     quad_grant  = '0;
-    if (fill_wait_q) banks_taken[fill_bank] = 1'b1;
+    if (fill_wait_q) banks_taken[fill_head.bank] = 1'b1;
     for (int unsigned rank = 0; rank < DECOMPRESSORS; rank++) begin
       logic unit;
       unit = (rank == 0) ? load_first_q : !load_first_q;
@@ -225,22 +261,25 @@ module bdn_ring
         banks_taken = banks_taken | quad_banks[unit];
       end
     end
-    rng_fch_fill_ready = accept_q && (fill_wait_q || !banks_taken[fill_bank]);
+    fill_write = fill_head_valid && (fill_wait_q || !banks_taken[fill_head.bank]);
   end
 
-  assign fill_fire = fch_rng_fill_valid && rng_fch_fill_ready;
-
+  // One written pulse per record, in the cycle after its last word reaches the bank
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fill_wait_q  <= 1'b0;
-      load_first_q <= 1'b0;
+      fill_wait_q    <= 1'b0;
+      fill_written_q <= 1'b0;
+      load_first_q   <= 1'b0;
     end else begin
-      fill_wait_q <= fch_rng_fill_valid && !rng_fch_fill_ready;
+      fill_wait_q    <= fill_head_valid && !fill_write;
+      fill_written_q <= fill_write && fill_head.last;
       if (quad_valid[0] && quad_valid[1] && !(quad_grant[0] && quad_grant[1])) begin
         load_first_q <= !load_first_q;
       end
     end
   end
+
+  assign rng_fch_fill_written = fill_written_q;
 
   // Banks
   for (genvar bank = 0; bank < RING_BANKS; bank++) begin : g_bank
@@ -248,12 +287,12 @@ module bdn_ring
     logic load0_hit;
     logic load1_hit;
 
-    assign fill_hit = fill_fire && (fill_bank == 3'(bank));
+    assign fill_hit = fill_write && (fill_head.bank == 3'(bank));
     assign load0_hit = quad_grant[0] && quad_banks[0][bank];
     assign load1_hit = quad_grant[1] && quad_banks[1][bank];
     assign bank_enable[bank] = fill_hit || load0_hit || load1_hit;
     assign bank_write[bank] = fill_hit;
-    assign bank_addr[bank] = fill_hit ? fill_row : load0_hit ? quad_rows[0][bank]
+    assign bank_addr[bank] = fill_hit ? fill_head.row : load0_hit ? quad_rows[0][bank]
         : quad_rows[1][bank];
 
     bdn_ring_bank u_bank (
@@ -261,7 +300,7 @@ module bdn_ring
         .enable     (bank_enable[bank]),
         .write      (bank_write[bank]),
         .addr       (bank_addr[bank]),
-        .write_code (fill_code),
+        .write_code (fill_head.code),
         .read_data  (bank_read_data[bank]),
         .read_single(bank_read_single[bank]),
         .read_double(bank_read_double[bank])

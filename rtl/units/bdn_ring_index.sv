@@ -156,10 +156,11 @@ module bdn_ring_index
 
   // Walk register
   //
-  // The walk reaches the row slots one cycle after its index write, because
-  // the fetch engine's write port arrives late in the cycle and fans out to
-  // every slot. Lookups forward the registered walk. A free of the slot in
-  // the cycle the registered walk lands is the newer of the two, so it wins.
+  // The walk reaches the row slots one cycle after its index write, so that
+  // the write port, which reaches the RAM, the forwarding compares and every
+  // slot, drives one register here. Lookups forward the registered walk. A
+  // free of the slot in the cycle the registered walk lands is the newer of
+  // the two, so it wins.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       walk_valid_q <= 1'b0;
@@ -231,6 +232,8 @@ module bdn_ring_index
 
   // Write forwarding, newest first. The RAM returns the old entry for a write
   // in the read cycle, and the write one cycle later has not reached it yet.
+  // The write port comes straight from the fetch engine's write register, so
+  // both compares start from flops.
   assign live_slot_hit = fch_rng_index_wr_valid && fch_rng_index_wr_walk
       && (write_slot == lookup_slot_s1);
 

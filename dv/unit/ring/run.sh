@@ -8,6 +8,7 @@ export TMPDIR=/tmp
 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --top-module tb_ring --Mdir "$build/obj" --build-jobs 2 -j 2 ${VERILATOR_COVERAGE_FLAGS:-} \
   "$root/rtl/bdn_pkg.sv" \
+  "$root/rtl/lib/bdn_fifo.sv" \
   "$root/rtl/lib/bdn_ram_sp.sv" \
   "$root/rtl/lib/bdn_ram_1r1w.sv" \
   "$root/rtl/units/bdn_ring_bank.sv" \

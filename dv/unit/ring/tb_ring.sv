@@ -34,6 +34,7 @@ module tb_ring;
   logic fch_rng_fill_valid;
   fill_word_t fch_rng_fill_word;
   logic rng_fch_fill_ready;
+  logic rng_fch_fill_written;
   logic fch_rng_load_valid;
   load_request_t fch_rng_load_request;
   logic rng_fch_load_ready;
@@ -72,6 +73,7 @@ module tb_ring;
       .fch_rng_fill_valid     (fch_rng_fill_valid),
       .fch_rng_fill_word      (fch_rng_fill_word),
       .rng_fch_fill_ready     (rng_fch_fill_ready),
+      .rng_fch_fill_written   (rng_fch_fill_written),
       .fch_rng_load_valid     (fch_rng_load_valid),
       .fch_rng_load_request   (fch_rng_load_request),
       .rng_fch_load_ready     (rng_fch_load_ready),
@@ -120,11 +122,32 @@ module tb_ring;
     return 2 * (region_base(plane) + offset) + index % 2;
   endfunction
 
-  // Fill driver
+  // Fill driver. Loads wait for the written pulse of the last record they
+  // need, as the fetch engine's index write does.
   fill_word_t fill_queue[$];
   longint fills_done = 0;
   longint fills_pushed = 0;
+  longint records_pushed = 0;
+  longint records_written = 0;
+  longint last_accepted[$];
+  longint written_latency_max = 0;
   int fill_gap_percent = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && rng_fch_fill_written) begin
+      if (last_accepted.size() == 0) begin
+        fail("written pulse with no last word accepted");
+      end else begin
+        longint latency;
+        latency = cycle - last_accepted.pop_front();
+        if (latency > written_latency_max) written_latency_max = latency;
+      end
+      records_written++;
+    end
+    if (rst_n && fch_rng_fill_valid && rng_fch_fill_ready && fch_rng_fill_word.last) begin
+      last_accepted.push_back(cycle);
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -152,7 +175,7 @@ module tb_ring;
   // Load driver and quad checker
   typedef struct {
     load_request_t request;
-    longint fills_needed;
+    longint records_needed;
     longint issued;
     logic [MAX_WORDS-1:0][WORD_W-1:0] words;
     logic [MAX_WORDS-1:0] double_expected;
@@ -188,7 +211,7 @@ module tb_ring;
         expect_queue[job.request.target].push_back(job);
       end
       if (!hold) begin
-        if (load_queue.size() != 0 && fills_done >= load_queue[0].fills_needed) begin
+        if (load_queue.size() != 0 && records_written >= load_queue[0].records_needed) begin
           fch_rng_load_valid   <= 1'b1;
           fch_rng_load_request <= load_queue[0].request;
         end else begin
@@ -400,9 +423,11 @@ module tb_ring;
       word.sector = SECTOR_W'(sector);
       word.index  = WORD_INDEX_W'(i);
       word.data   = {$urandom, $urandom, $urandom, $urandom};
+      word.last   = i == 2 * sectors - 1;
       fill_queue.push_back(word);
       fills_pushed++;
     end
+    records_pushed++;
   endtask
 
   task automatic push_load(input int target, input int plane, input int sector, input int sectors);
@@ -412,7 +437,7 @@ module tb_ring;
     job.request.sector = SECTOR_W'(sector);
     job.request.sectors = SECTORS_W'(sectors);
     job.issued = 0;
-    job.fills_needed = fills_pushed;
+    job.records_needed = records_pushed;
     job.words = '0;
     job.double_expected = '0;
     load_queue.push_back(job);
@@ -787,7 +812,7 @@ module tb_ring;
     expect_entry("other plane", result, '0, 1'b1);
 
     // Write in the read cycle and in the cycle after
-    entry_a = make_entry(ENTRY_PRESENT, 100, 3);
+    entry_a = make_entry(ENTRY_INFLIGHT, 100, 3);
     entry_b = make_entry(ENTRY_FAULTED, 200, 4);
     fch_rng_index_rd_valid <= 1'b1;
     fch_rng_index_rd_pos   <= '{plane: 1'b0, row: 9'd3, col: 6'd1};
@@ -1001,6 +1026,8 @@ module tb_ring;
     rst_n = 1'b0;
     fill_queue.delete();
     fills_pushed = fills_done;
+    last_accepted.delete();
+    records_pushed = records_written;
     load_queue.delete();
     expect_queue[0].delete();
     expect_queue[1].delete();
@@ -1065,6 +1092,68 @@ module tb_ring;
     end
     $display("  192 fill words in %0d cycles, %0d refused", cycle - start, fill_waits);
     wait_loads();
+  endtask
+
+  // Directed: fill queue, written pulses and loads right behind them. The
+  // ready must be the queue's room in every cycle, also while loads take the
+  // head's bank. Every record gives one written pulse, within four cycles of
+  // its last word being accepted, and a load issued on the pulse reads the
+  // record whole.
+  task automatic test_fill_queue();
+    int sector;
+    int sectors[$];
+    longint ready_on_taken;
+    longint refused;
+    longint pushed_before;
+    longint written_before;
+
+    $display("test_fill_queue");
+    start_job(4096, 64, 32, 0);
+    pushed_before = records_pushed;
+    written_before = records_written;
+    written_latency_max = 0;
+    for (int i = 0; i < 8; i++) begin
+      alloc(0, i / 4, 6, sector);
+      push_record(0, sector, 6);
+      sectors.push_back(sector);
+    end
+    wait_fills();
+    for (int round = 0; round < 4; round++) begin
+      foreach (sectors[i]) push_load(i % 2, 0, sectors[i], 6);
+    end
+
+    // Records of one to six sectors, each loaded as soon as it is written
+    ready_on_taken = 0;
+    refused = 0;
+    for (int i = 0; i < 24; i++) begin
+      alloc(1, i / 4, 1 + i % 6, sector);
+      push_record(1, sector, 1 + i % 6);
+      push_load(i % 2, 1, sector, 1 + i % 6);
+    end
+    while (fill_queue.size() != 0 || fch_rng_fill_valid || load_queue.size() != 0) begin
+      @(posedge clk);
+      #0.1;
+      if (rng_fch_fill_ready != (dut.u_fill_queue.count_q != 2'd2))
+        fail("fill ready differs from the fill queue's room");
+      if (fch_rng_fill_valid && !rng_fch_fill_ready) refused++;
+      if (rng_fch_fill_ready && dut.fill_head_valid && (dut.quad_grant[0]
+          && dut.quad_banks[0][dut.fill_head.bank] || dut.quad_grant[1]
+          && dut.quad_banks[1][dut.fill_head.bank]))
+        ready_on_taken++;
+    end
+    wait_loads();
+    repeat (4) @(posedge clk);
+    $display("  fill refused %0d cycles, ready %0d times while a load held the head's bank",
+             refused, ready_on_taken);
+    $display("  %0d written pulses for %0d records, longest %0d cycles after the last word",
+             records_written - written_before, records_pushed - pushed_before,
+             written_latency_max);
+    if (ready_on_taken == 0) fail("no cycle with the head's bank taken by a load");
+    if (records_written - written_before != records_pushed - pushed_before)
+      fail("written pulses do not match the records");
+    if (last_accepted.size() != 0) fail("last words accepted without a written pulse");
+    if (written_latency_max > 4)
+      fail($sformatf("written pulse %0d cycles after the last word", written_latency_max));
   endtask
 
   // Random traffic on both planes and both decompressors
@@ -1162,6 +1251,7 @@ module tb_ring;
     test_region(1, RING_SECTORS - 96, 5);
     test_reset();
     test_contention();
+    test_fill_queue();
     test_random(64, 400);
     test_random(RING_SECTORS - 64, 400);
     test_random(1024, 600);
