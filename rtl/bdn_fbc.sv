@@ -156,6 +156,7 @@ module bdn_fbc
   logic fch_rng_fill_valid;
   fill_word_t fch_rng_fill_word;
   logic rng_fch_fill_ready;
+  logic rng_fch_fill_written;
   logic fch_rng_load_valid;
   load_request_t fch_rng_load_request;
   logic rng_fch_load_ready;
@@ -432,6 +433,7 @@ module bdn_fbc
       .fch_rng_fill_valid     (fch_rng_fill_valid),
       .fch_rng_fill_word      (fch_rng_fill_word),
       .rng_fch_fill_ready     (rng_fch_fill_ready),
+      .rng_fch_fill_written   (rng_fch_fill_written),
       .fch_rng_load_valid     (fch_rng_load_valid),
       .fch_rng_load_request   (fch_rng_load_request),
       .rng_fch_load_ready     (rng_fch_load_ready),
@@ -483,6 +485,7 @@ module bdn_fbc
       .fch_rng_fill_valid     (fch_rng_fill_valid),
       .fch_rng_fill_word      (fch_rng_fill_word),
       .rng_fch_fill_ready     (rng_fch_fill_ready),
+      .rng_fch_fill_written   (rng_fch_fill_written),
       .fch_rng_load_valid     (fch_rng_load_valid),
       .fch_rng_load_request   (fch_rng_load_request),
       .rng_fch_load_ready     (rng_fch_load_ready),

@@ -8,6 +8,7 @@ module bdn_fetch_check
 ) (
     input logic clk,
     input logic rst_n,
+    input logic job_start,
     input logic job_abort,
 
     input logic                   m_axi_arvalid,
@@ -29,6 +30,7 @@ module bdn_fetch_check
     input logic                              fch_rng_fill_valid,
     input fill_word_t                        fch_rng_fill_word,
     input logic                              rng_fch_fill_ready,
+    input logic                              rng_fch_fill_written,
     input logic                              fch_rng_load_valid,
     input load_request_t                     fch_rng_load_request,
     input logic                              rng_fch_load_ready,
@@ -64,6 +66,21 @@ module bdn_fetch_check
     input logic [             2:0]             miss_release_valid,
     input logic [             2:0][MISS_W-1:0] miss_release_entry,
     input logic [MISS_ENTRIES-1:0][REFS_W-1:0] miss_refs,
+
+    // Fill ends and the index write register
+    input logic            fill_end,
+    input tile_pos_t       fill_end_pos,
+    input logic            fill_end_carried,
+    input logic      [3:0] fill_end_valid,
+    input logic      [1:0] fill_end_tail,
+    input logic      [2:0] fill_written_count,
+    input logic            index_wr_valid,
+    input tile_pos_t       index_wr_pos,
+    input logic            index_wr_fill,
+    input logic            mark_taken,
+    input tile_pos_t       mark_pos,
+    input logic            verify_mark_taken,
+    input tile_pos_t       verify_mark_pos,
 
     // Queues that have no back pressure
     input logic [DECOMPRESSORS-1:0][1:0] mark_count,
@@ -135,6 +152,71 @@ module bdn_fetch_check
     mark_room :
     assert property (dcp_fch_mark_valid[d] |-> mark_count[d] != 2'd2);
   end
+
+  // Fill ends. The queue never overflows, its written pulses all belong to
+  // fill ends that carried a word into the ring, and a job starts with the
+  // queue and the index write register empty.
+  logic [2:0] carried_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) carried_open_q <= '0;
+    else begin
+      carried_open_q <= carried_open_q + 3'(fill_end && fill_end_carried)
+          - 3'(rng_fch_fill_written);
+    end
+  end
+
+  fill_end_room :
+  assert property (fill_end |-> !fill_end_valid[fill_end_tail]);
+  fill_written_owned :
+  assert property (rng_fch_fill_written |-> carried_open_q != '0);
+  fill_written_counted :
+  assert property (fill_written_count <= carried_open_q);
+  fill_end_empty_at_start :
+  assert property (job_start |-> (fill_end_valid == '0) && !(index_wr_valid && index_wr_fill)
+      && (fill_written_count == '0));
+  fill_end_empty_at_idle :
+  assert property (fch_job_idle |-> (fill_end_valid == '0) && (fill_written_count == '0));
+
+  // Fill ends are written to the index in the order the tracker ended the
+  // fills. No fault mark or verify mark of a tile is taken from the cycle its
+  // fill ends until that write, because the fill end would overwrite it.
+  tile_pos_t fill_pending_q[$];
+  logic fill_write_order_q;
+  logic mark_overtaken_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_pending_q.delete();
+      fill_write_order_q <= 1'b0;
+      mark_overtaken_q   <= 1'b0;
+    end else begin
+      fill_write_order_q <= 1'b0;
+      mark_overtaken_q   <= 1'b0;
+      if (index_wr_valid && index_wr_fill) begin
+        if (fill_pending_q.size() == 0 || fill_pending_q[0] != index_wr_pos) begin
+          fill_write_order_q <= 1'b1;
+        end
+        if (fill_pending_q.size() != 0) void'(fill_pending_q.pop_front());
+      end
+      foreach (fill_pending_q[i]) begin
+        if ((mark_taken && fill_pending_q[i] == mark_pos)
+            || (verify_mark_taken && fill_pending_q[i] == verify_mark_pos)) begin
+          mark_overtaken_q <= 1'b1;
+        end
+      end
+      if (fill_end && ((mark_taken && fill_end_pos == mark_pos)
+          || (verify_mark_taken && fill_end_pos == verify_mark_pos))) begin
+        mark_overtaken_q <= 1'b1;
+      end
+      if (fill_end) fill_pending_q.push_back(fill_end_pos);
+    end
+  end
+
+  fill_write_in_order :
+  assert property (!fill_write_order_q);
+  mark_after_fill_end :
+  assert property (!mark_overtaken_q);
 
   // Each plane's lookup results fit in its own queue, whatever the other
   // plane's region holds
@@ -359,6 +441,7 @@ endmodule
 bind bdn_fetch bdn_fetch_check u_fetch_check (
     .clk                 (clk),
     .rst_n               (rst_n),
+    .job_start           (job_start),
     .job_abort           (job_abort),
     .m_axi_arvalid       (m_axi_arvalid),
     .m_axi_arready       (m_axi_arready),
@@ -378,6 +461,7 @@ bind bdn_fetch bdn_fetch_check u_fetch_check (
     .fch_rng_fill_valid  (fch_rng_fill_valid),
     .fch_rng_fill_word   (fch_rng_fill_word),
     .rng_fch_fill_ready  (rng_fch_fill_ready),
+    .rng_fch_fill_written(rng_fch_fill_written),
     .fch_rng_load_valid  (fch_rng_load_valid),
     .fch_rng_load_request(fch_rng_load_request),
     .rng_fch_load_ready  (rng_fch_load_ready),
@@ -409,6 +493,19 @@ bind bdn_fetch bdn_fetch_check u_fetch_check (
     .miss_release_valid  (u_miss.miss_release_valid),
     .miss_release_entry  (u_miss.miss_release_entry),
     .miss_refs           (u_miss.refs_q),
+    .fill_end            (fill_end),
+    .fill_end_pos        (tracker_event.pos),
+    .fill_end_carried    (tracker_event.has_data),
+    .fill_end_valid      (fill_end_valid_q),
+    .fill_end_tail       (fill_end_tail_q),
+    .fill_written_count  (fill_written_q),
+    .index_wr_valid      (fch_rng_index_wr_valid),
+    .index_wr_pos        (fch_rng_index_wr_pos),
+    .index_wr_fill       (index_write_fill_q),
+    .mark_taken          (mark_pop != '0),
+    .mark_pos            (mark_pos),
+    .verify_mark_taken   (verify_mark_valid && verify_mark_ready),
+    .verify_mark_pos     (verify_mark_pos),
     .mark_count          (mark_count),
     .prefetch_push       (u_prefetch.item_push),
     .prefetch_count      (u_prefetch.item_count),

@@ -2,7 +2,9 @@
 // reference windows into the ring, looks up every codec tile request, serves
 // misses from its own buffer and dispatches requests in order to the two
 // decompressors. This level shares the header lookup and index write ports
-// and keeps its own copy of the ring's row slot tags for fault marks.
+// and keeps its own copy of the ring's row slot tags for fault marks. A fill
+// end waits in a small queue until the ring has written the fill's last word,
+// and the index write port leaves from a register.
 
 module bdn_fetch
   import bdn_pkg::*;
@@ -56,6 +58,7 @@ module bdn_fetch
     output logic                                     fch_rng_fill_valid,
     output fill_word_t                               fch_rng_fill_word,
     input  logic                                     rng_fch_fill_ready,
+    input  logic                                     rng_fch_fill_written,
     output logic                                     fch_rng_load_valid,
     output load_request_t                            fch_rng_load_request,
     input  logic                                     rng_fch_load_ready,
@@ -99,6 +102,8 @@ module bdn_fetch
 );
 
   localparam int unsigned MARK_W = $bits(tile_pos_t) + $bits(fault_cause_e);
+  localparam int unsigned FILL_END_DEPTH = 4;
+  localparam int unsigned FILL_END_PTR_W = 2;
 
   // Reads
   logic prefetch_tracker_valid;
@@ -126,9 +131,30 @@ module bdn_fetch
   tile_pos_t prefetch_index_pos;
   index_entry_t prefetch_index_entry;
   logic prefetch_index_ready;
-  logic fill_end;
+  logic index_write_valid;
+  tile_pos_t index_write_pos;
+  index_entry_t index_write_entry;
+  logic index_write_walk;
+  logic index_write_fill;
+  logic index_write_fill_q;
   logic fill_done_valid_q;
   fill_done_t fill_done_q;
+
+  // Fill ends
+  logic fill_end;
+  fill_end_t fill_end_push;
+  fill_end_t [FILL_END_DEPTH-1:0] fill_end_q;
+  logic [FILL_END_DEPTH-1:0] fill_end_valid_q;
+  logic [FILL_END_PTR_W-1:0] fill_end_head_q;
+  logic [FILL_END_PTR_W-1:0] fill_end_tail_q;
+  logic [FILL_END_PTR_W:0] fill_written_q;
+  fill_end_t fill_end_head;
+  logic fill_end_ready;
+  logic fill_event_last;
+  logic fill_end_retire_busy;
+  logic fill_retire_busy;
+  logic mark_wait;
+  logic verify_mark_wait;
 
   // Dispatch queue
   logic [QUEUE_W:0] queue_count;
@@ -324,7 +350,7 @@ module bdn_fetch
       .miss_stream_room    (miss_stream_room),
       .retire_plane        (retire_plane),
       .retire_upto         (retire_upto),
-      .tracker_retire_busy (tracker_retire_busy),
+      .tracker_retire_busy (fill_retire_busy),
       .prefetch_retire_busy(prefetch_retire_busy),
       .fch_rng_free_valid  (fch_rng_free_valid),
       .fch_rng_free_plane  (fch_rng_free_plane),
@@ -453,50 +479,136 @@ module bdn_fetch
       && slot_row_q[verify_mark_slot] == verify_mark_pos.row
       && verify_mark_pos.row >= rng_fch_tail_row[verify_mark_pos.plane];
 
-  // Index write port: fill ends, then marks, then the prefetcher
+  // Fill end queue
+  // A fill end waits here until the ring reports the fill's last word written,
+  // so a lookup finds the tile present only once its whole record is in the
+  // banks. A fill end that carried no word into the ring, a timeout, leaves as
+  // soon as it reaches the head. Written pulses come one per last word in fill
+  // order, and one that arrives while a timeout is at the head is counted.
+  // Four entries are enough, because a last word is written at most three
+  // cycles after the ring accepts it, and the queue takes at most one entry a
+  // cycle.
   assign fill_end = tracker_event_fire && tracker_event.last && tracker_event.kind == READ_FILL;
+  assign fill_end_push = '{
+          pos: tracker_event.pos,
+          failed: tracker_event.failed,
+          cause: tracker_event.cause,
+          sector: tracker_event.sector,
+          header: tracker_event.header,
+          carried: tracker_event.has_data
+      };
+  assign fill_end_head = fill_end_q[fill_end_head_q];
+  assign fill_end_ready = fill_end_valid_q[fill_end_head_q]
+      && (!fill_end_head.carried || fill_written_q != '0 || rng_fch_fill_written);
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_end_valid_q <= '0;
+      fill_end_head_q  <= '0;
+      fill_end_tail_q  <= '0;
+      fill_written_q   <= '0;
+    end else begin
+      if (fill_end_ready) begin
+        fill_end_valid_q[fill_end_head_q] <= 1'b0;
+        fill_end_head_q <= fill_end_head_q + 1'b1;
+      end
+      if (fill_end) begin
+        fill_end_valid_q[fill_end_tail_q] <= 1'b1;
+        fill_end_tail_q <= fill_end_tail_q + 1'b1;
+      end
+      if (rng_fch_fill_written != (fill_end_ready && fill_end_head.carried)) begin
+        fill_written_q <= rng_fch_fill_written ? fill_written_q + 1'b1 : fill_written_q - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fill_end) fill_end_q[fill_end_tail_q] <= fill_end_push;
+  end
+
+  // A mark for a tile whose fill end is still on its way would be overwritten
+  // by it, so the mark waits. The last event of a fill counts from the cycle
+  // it is offered to the ring, also while it is held.
+  assign fill_event_last = tracker_event.kind == READ_FILL && tracker_event.last
+      && (fch_rng_fill_valid || tracker_event_fire);
+
+  always_comb begin
+    mark_wait = fill_event_last && tracker_event.pos == mark_pos;
+    verify_mark_wait = fill_event_last && tracker_event.pos == verify_mark_pos;
+    fill_end_retire_busy = fch_rng_index_wr_valid && fch_rng_index_wr_pos.plane == retire_plane
+        && fch_rng_index_wr_pos.row <= retire_upto;
+    for (int e = 0; e < FILL_END_DEPTH; e++) begin
+      if (fill_end_valid_q[e]) begin
+        if (fill_end_q[e].pos == mark_pos) mark_wait = 1'b1;
+        if (fill_end_q[e].pos == verify_mark_pos) verify_mark_wait = 1'b1;
+        if (fill_end_q[e].pos.plane == retire_plane && fill_end_q[e].pos.row <= retire_upto) begin
+          fill_end_retire_busy = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Rows stay busy until their index write has left the register
+  assign fill_retire_busy = tracker_retire_busy || fill_end_retire_busy;
+
+  // Index write port: fill ends, then marks, then the prefetcher
   always_comb begin
     mark_pop = '0;
     verify_mark_ready = 1'b0;
     prefetch_index_ready = 1'b0;
-    fch_rng_index_wr_valid = 1'b0;
-    fch_rng_index_wr_walk = 1'b0;
-    fch_rng_index_wr_pos = prefetch_index_pos;
-    fch_rng_index_wr_entry = prefetch_index_entry;
-    if (fill_end) begin
-      fch_rng_index_wr_valid = 1'b1;
-      fch_rng_index_wr_pos = tracker_event.pos;
-      fch_rng_index_wr_entry = '{
-          state: tracker_event.failed ? ENTRY_FAULTED : ENTRY_PRESENT,
-          cause: tracker_event.failed ? tracker_event.cause : CAUSE_NONE,
-          sector: tracker_event.sector,
-          header: tracker_event.header
+    index_write_valid = 1'b0;
+    index_write_walk = 1'b0;
+    index_write_fill = 1'b0;
+    index_write_pos = prefetch_index_pos;
+    index_write_entry = prefetch_index_entry;
+    if (fill_end_ready) begin
+      index_write_valid = 1'b1;
+      index_write_fill = 1'b1;
+      index_write_pos = fill_end_head.pos;
+      index_write_entry = '{
+          state: fill_end_head.failed ? ENTRY_FAULTED : ENTRY_PRESENT,
+          cause: fill_end_head.failed ? fill_end_head.cause : CAUSE_NONE,
+          sector: fill_end_head.sector,
+          header: fill_end_head.header
       };
-    end else if (mark_any) begin
+    end else if (mark_any && !mark_wait) begin
       mark_pop[mark_pick] = 1'b1;
-      fch_rng_index_wr_valid = mark_owned;
-      fch_rng_index_wr_pos = mark_pos;
-      fch_rng_index_wr_entry = '{
-          state: ENTRY_FAULTED,
-          cause: mark_cause,
-          sector: '0,
-          header: '0
-      };
-    end else if (verify_mark_valid) begin
+      index_write_valid = mark_owned;
+      index_write_pos = mark_pos;
+      index_write_entry = '{state: ENTRY_FAULTED, cause: mark_cause, sector: '0, header: '0};
+    end else if (verify_mark_valid && !verify_mark_wait) begin
       verify_mark_ready = 1'b1;
-      fch_rng_index_wr_valid = verify_mark_owned;
-      fch_rng_index_wr_pos = verify_mark_pos;
-      fch_rng_index_wr_entry = '{
+      index_write_valid = verify_mark_owned;
+      index_write_pos = verify_mark_pos;
+      index_write_entry = '{
           state: ENTRY_FAULTED,
           cause: verify_mark_cause,
           sector: '0,
           header: '0
       };
     end else begin
-      prefetch_index_ready   = 1'b1;
-      fch_rng_index_wr_valid = prefetch_index_valid;
-      fch_rng_index_wr_walk  = 1'b1;
+      prefetch_index_ready = 1'b1;
+      index_write_valid = prefetch_index_valid;
+      index_write_walk = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fch_rng_index_wr_valid <= 1'b0;
+      fch_rng_index_wr_walk  <= 1'b0;
+      index_write_fill_q     <= 1'b0;
+    end else begin
+      fch_rng_index_wr_valid <= index_write_valid;
+      if (index_write_valid) fch_rng_index_wr_walk <= index_write_walk;
+      index_write_fill_q <= index_write_valid && index_write_fill;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (index_write_valid) begin
+      fch_rng_index_wr_pos   <= index_write_pos;
+      fch_rng_index_wr_entry <= index_write_entry;
     end
   end
 
@@ -519,12 +631,12 @@ module bdn_fetch
       fill_done_valid_q <= 1'b0;
       fill_done_q       <= '0;
     end else begin
-      fill_done_valid_q <= fill_end;
-      if (fill_end) begin
+      fill_done_valid_q <= index_write_fill_q;
+      if (index_write_fill_q) begin
         fill_done_q <= '{
-            pos: tracker_event.pos,
-            failed: tracker_event.failed,
-            cause: tracker_event.cause
+            pos: fch_rng_index_wr_pos,
+            failed: fch_rng_index_wr_entry.state == ENTRY_FAULTED,
+            cause: fch_rng_index_wr_entry.cause
         };
       end
     end
@@ -547,6 +659,7 @@ module bdn_fetch
   end
 
   assign fch_job_idle = tracker_idle && prefetch_idle && lookup_idle && dispatch_idle && miss_idle
-      && (mark_count == '0) && !fill_done_valid_q && verify_idle;
+      && (mark_count == '0) && (fill_end_valid_q == '0) && !fch_rng_index_wr_valid
+      && !fill_done_valid_q && verify_idle;
 
 endmodule

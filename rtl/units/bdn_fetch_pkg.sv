@@ -41,6 +41,16 @@ package bdn_fetch_pkg;
     logic [WORD_W-1:0]       data;
   } read_event_t;
 
+  // End of a prefetch fill, waiting for its last word to reach the ring
+  typedef struct packed {
+    tile_pos_t           pos;
+    logic                failed;
+    fault_cause_e        cause;
+    logic [SECTOR_W-1:0] sector;
+    tile_header_t        header;
+    logic                carried;
+  } fill_end_t;
+
   // End of a prefetch fill, broadcast to merged requests
   typedef struct packed {
     tile_pos_t    pos;

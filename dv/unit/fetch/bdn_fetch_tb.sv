@@ -100,6 +100,7 @@ module bdn_fetch_tb;
   logic fch_rng_fill_valid;
   fill_word_t fch_rng_fill_word;
   logic rng_fch_fill_ready;
+  logic rng_fch_fill_written;
   logic fch_rng_load_valid;
   load_request_t fch_rng_load_request;
   logic rng_fch_load_ready;
@@ -180,6 +181,7 @@ module bdn_fetch_tb;
       .fch_rng_fill_valid     (fch_rng_fill_valid),
       .fch_rng_fill_word      (fch_rng_fill_word),
       .rng_fch_fill_ready     (rng_fch_fill_ready),
+      .rng_fch_fill_written   (rng_fch_fill_written),
       .fch_rng_load_valid     (fch_rng_load_valid),
       .fch_rng_load_request   (fch_rng_load_request),
       .rng_fch_load_ready     (rng_fch_load_ready),
@@ -374,10 +376,26 @@ module bdn_fetch_tb;
   bit pause_mode = $test$plusargs("pause");
   int request_gate;
 
+  // With +sweep=K the codec first reads luma tile 1/2, exactly K cycles after
+  // the cycle the tracker ends that tile's prefetch fill, and waits until then.
+  // +sweep_mark also sends a decompressor fault mark of the tile in that
+  // cycle, and +sweep_verify a verify mark.
+  localparam tile_pos_t SWEEP_TILE = '{plane: 1'b0, row: ROW_W'(1), col: COL_W'(2)};
+  function automatic int sweep_plusarg();
+    int k;
+    if ($value$plusargs("sweep=%d", k)) return k;
+    return -1;
+  endfunction
+
+  int sweep_at = sweep_plusarg();
+  bit sweep_mark = $test$plusargs("sweep_mark");
+  bit sweep_verify = $test$plusargs("sweep_verify");
+
   // The tall frame is read as a codec reads it, two luma rows to a chroma row
   initial begin
     skip_mode = $test$plusargs("skip");
     if (pause_mode) requests.push_back('{plane: 1'b1, row: ROW_W'(3), col: '0});
+    if (sweep_at >= 0) requests.push_back(SWEEP_TILE);
     if (tall_mode) begin
       for (int row = 0; row < height / 2; row++) begin
         request_row(0, 2 * row);
@@ -503,6 +521,7 @@ module bdn_fetch_tb;
   logic [SECTOR_W-1:0] model_alloc_sector;
   logic model_free_ready;
   logic model_fill_ready;
+  logic model_fill_written;
   logic model_load_ready;
   logic [DECOMPRESSORS-1:0] model_dcp_word_valid;
   load_word_t [DECOMPRESSORS-1:0] model_dcp_word;
@@ -517,6 +536,7 @@ module bdn_fetch_tb;
   logic [SECTOR_W-1:0] ring_alloc_sector;
   logic ring_free_ready;
   logic ring_fill_ready;
+  logic ring_fill_written;
   logic ring_load_ready;
   logic [DECOMPRESSORS-1:0] ring_dcp_word_valid;
   load_word_t [DECOMPRESSORS-1:0] ring_dcp_word;
@@ -540,6 +560,8 @@ module bdn_fetch_tb;
   logic [WORD_W-1:0] ring_words[int];
   index_read_t index_reads[$];
   ring_load_t ring_loads[$];
+  fill_word_t model_fill_queue[$];
+  bit model_fill_waited;
 
   function automatic int region_base(int plane);
     return plane ? int'(job_desc.luma_sectors) : 0;
@@ -603,6 +625,9 @@ module bdn_fetch_tb;
       model_index_rd_valid <= 1'b0;
       model_free_ready <= 1'b0;
       model_fill_ready <= 1'b0;
+      model_fill_written <= 1'b0;
+      model_fill_queue.delete();
+      model_fill_waited = 1'b0;
       model_load_ready <= 1'b0;
       model_dcp_word_valid <= '0;
     end else begin
@@ -740,9 +765,24 @@ module bdn_fetch_tb;
       end
       model_free_ready <= chance(70);
 
+      // Fill queue as the ring keeps it: two words, the ready taken from the
+      // count, and the head written at once or after one refusal. Loads see a
+      // word only once it is written, and each last word gives a written pulse
+      // in the next cycle.
+      model_fill_written <= 1'b0;
+      if (model_fill_queue.size() != 0) begin
+        if (model_fill_waited || chance(85)) begin
+          fill_word_t word;
+          word = model_fill_queue.pop_front();
+          ring_words[ring_word(word.plane, word.sector, word.index)] = word.data;
+          model_fill_written <= word.last;
+          model_fill_waited = 1'b0;
+        end else begin
+          model_fill_waited = 1'b1;
+        end
+      end
       if (fch_rng_fill_valid && rng_fch_fill_ready) begin
-        ring_words[ring_word(fch_rng_fill_word.plane, fch_rng_fill_word.sector,
-                             fch_rng_fill_word.index)] = fch_rng_fill_word.data;
+        model_fill_queue.push_back(fch_rng_fill_word);
         if ($test$plusargs("trace"))
           $display(
               "%0d fill word %0d (plane %0d sector %0d index %0d) %h",
@@ -756,7 +796,7 @@ module bdn_fetch_tb;
               fch_rng_fill_word.data[127:72]
           );
       end
-      model_fill_ready <= chance(85);
+      model_fill_ready <= model_fill_queue.size() < 2;
 
       if (fch_rng_load_valid && rng_fch_load_ready) begin
         ring_loads.push_back('{request: fch_rng_load_request, quad: 0, due: cycle + 2});
@@ -825,6 +865,7 @@ module bdn_fetch_tb;
       .fch_rng_fill_valid     (real_ring && fch_rng_fill_valid),
       .fch_rng_fill_word      (fch_rng_fill_word),
       .rng_fch_fill_ready     (ring_fill_ready),
+      .rng_fch_fill_written   (ring_fill_written),
       .fch_rng_load_valid     (real_ring && fch_rng_load_valid),
       .fch_rng_load_request   (fch_rng_load_request),
       .rng_fch_load_ready     (ring_load_ready),
@@ -841,6 +882,7 @@ module bdn_fetch_tb;
   assign rng_fch_alloc_sector    = real_ring ? ring_alloc_sector : model_alloc_sector;
   assign rng_fch_free_ready      = real_ring ? ring_free_ready : model_free_ready;
   assign rng_fch_fill_ready      = real_ring ? ring_fill_ready : model_fill_ready;
+  assign rng_fch_fill_written    = real_ring ? ring_fill_written : model_fill_written;
   assign rng_fch_load_ready      = real_ring ? ring_load_ready : model_load_ready;
   assign rng_dcp_word_valid      = real_ring ? ring_dcp_word_valid : model_dcp_word_valid;
   assign rng_dcp_word            = real_ring ? ring_dcp_word : model_dcp_word;
@@ -1612,7 +1654,7 @@ module bdn_fetch_tb;
   endtask
 
   initial begin
-    request_gate = pause_mode ? 0 : 32'h7fff_ffff;
+    request_gate = (pause_mode || sweep_at >= 0) ? 0 : 32'h7fff_ffff;
     if (pause_mode) begin
       wait (job_active);
       repeat (PAUSE_CYCLES) @(posedge clk);
@@ -1624,6 +1666,144 @@ module bdn_fetch_tb;
       request_gate = 32'h7fff_ffff;
     end
   end
+
+  // Sweep of the fill end hazard. The cycle the tracker ends the tile's fill
+  // is F. The bench follows the tile's written pulse, its index write on the
+  // port (W) and its dispatch, counts its record reads and keeps its index
+  // writes other than the walk.
+  longint sweep_fill_cycle = -1;
+  longint sweep_written_cycle = -1;
+  longint sweep_write_cycle = -1;
+  longint sweep_lookup_cycle = -1;
+  longint sweep_verify_taken = -1;
+  string sweep_class = "none";
+  int sweep_reads = 0;
+  index_entry_t sweep_writes[$];
+  longint sweep_write_cycles[$];
+
+  function automatic bit sweep_record_read(logic [DRAM_ADDR_W-1:0] addr);
+    logic [DRAM_ADDR_W-1:0] base;
+    base = {job_desc.reference_data_base[0], 12'h000};
+    return addr >= base && addr - base < 40'h80_0000
+        && int'(addr[22:14] - base[22:14]) == int'(SWEEP_TILE.row)
+        && int'(addr[13:8]) == int'(SWEEP_TILE.col);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && sweep_at >= 0) begin
+      if (m_axi_arvalid && m_axi_arready && sweep_record_read(m_axi_araddr)) sweep_reads++;
+      if (fch_rng_index_wr_valid && !fch_rng_index_wr_walk && fch_rng_index_wr_pos == SWEEP_TILE)
+      begin
+        sweep_writes.push_back(fch_rng_index_wr_entry);
+        sweep_write_cycles.push_back(cycle);
+        if (sweep_write_cycle < 0 && fch_rng_index_wr_entry.state != ENTRY_FAULTED)
+          sweep_write_cycle = cycle;
+      end
+      if (u_dut.fill_end_ready && u_dut.fill_end_head.pos == SWEEP_TILE && sweep_written_cycle < 0)
+        sweep_written_cycle = cycle;
+    end
+  end
+
+  initial begin
+    if (sweep_at >= 0) begin
+      wait (job_active);
+      do begin
+        @(posedge clk);
+        #0.2;
+      end while (!(u_dut.fill_end && u_dut.tracker_event.pos == SWEEP_TILE));
+      sweep_fill_cycle = cycle;
+      repeat (sweep_at) begin
+        @(posedge clk);
+        #0.2;
+      end
+
+      // Lookup and marks in this cycle
+      sweep_lookup_cycle = cycle;
+      if (!fch_apt_ready) fail("codec request refused in the sweep cycle");
+      apt_fch_valid = 1'b1;
+      apt_fch_pos = SWEEP_TILE;
+      request_gate = 1;
+      if (sweep_mark) begin
+        dcp_fch_mark_valid[0] = 1'b1;
+        dcp_fch_mark_pos[0]   = SWEEP_TILE;
+        dcp_fch_mark_cause[0] = CAUSE_CRC;
+      end
+      if (sweep_verify) begin
+        force u_dut.verify_mark_valid = 1'b1;
+        force u_dut.verify_mark_pos = SWEEP_TILE;
+        force u_dut.verify_mark_cause = CAUSE_LENGTH;
+      end
+      #0.1;
+      if (!fch_rng_index_rd_valid) fail("no index read in the sweep cycle");
+
+      // The lookup's class two cycles later. The verify mark is held until
+      // the edge that takes it.
+      for (int c = 0; c < 2; c++) begin
+        bit taken;
+        taken = sweep_verify && sweep_verify_taken < 0 && u_dut.verify_mark_ready;
+        @(posedge clk);
+        #0.2;
+        if (taken) begin
+          release u_dut.verify_mark_valid;
+          release u_dut.verify_mark_pos;
+          release u_dut.verify_mark_cause;
+          sweep_verify_taken = cycle;
+        end
+      end
+      if (!u_dut.lookup_queue_valid || u_dut.lookup_queue_entry.pos != SWEEP_TILE) begin
+        fail("sweep lookup result missing");
+      end else begin
+        queue_entry_t entry;
+        entry = u_dut.lookup_queue_entry;
+        if (entry.source == SOURCE_RING) sweep_class = entry.wait_fill ? "merge" : "hit";
+        else if (entry.source == SOURCE_MISS) sweep_class = "miss";
+        else sweep_class = $sformatf("conceal %s", entry.cause.name());
+      end
+      while (sweep_verify && sweep_verify_taken < 0) begin
+        bit taken;
+        taken = u_dut.verify_mark_ready;
+        @(posedge clk);
+        #0.2;
+        if (taken) begin
+          release u_dut.verify_mark_valid;
+          release u_dut.verify_mark_pos;
+          release u_dut.verify_mark_cause;
+          sweep_verify_taken = cycle;
+        end
+      end
+      request_gate = 32'h7fff_ffff;
+    end
+  end
+
+  // A lookup in the sweep is a hit or a merge, or, once the mark has been
+  // written ahead of it, a concealment with the mark's cause. The tile is read
+  // from DRAM once, and its index writes are the fill end and then the mark.
+  task automatic check_sweep();
+    string writes;
+    fault_cause_e mark_cause;
+    if (sweep_at < 0) return;
+    writes = "";
+    foreach (sweep_writes[i])
+      writes = {writes, $sformatf(" %s/%s@F+%0d", sweep_writes[i].state.name(),
+                                  sweep_writes[i].cause.name(),
+                                  sweep_write_cycles[i] - sweep_fill_cycle)};
+    $display("sweep: lookup at F+%0d, fill end leaves the queue at F+%0d, index write at F+%0d (lookup %0d cycles from it), %s; %0d record reads; index writes%s",
+             sweep_lookup_cycle - sweep_fill_cycle, sweep_written_cycle - sweep_fill_cycle,
+             sweep_write_cycle - sweep_fill_cycle, sweep_lookup_cycle - sweep_write_cycle,
+             sweep_class, sweep_reads, writes);
+    if (sweep_fill_cycle < 0 || sweep_lookup_cycle < 0) fail("sweep never ran");
+    if (sweep_reads != 1) fail($sformatf("sweep tile read %0d times", sweep_reads));
+    mark_cause = sweep_mark ? CAUSE_CRC : CAUSE_LENGTH;
+    if (sweep_class != "hit" && sweep_class != "merge"
+        && !((sweep_mark || sweep_verify) && sweep_class == $sformatf("conceal %s", mark_cause.name())))
+      fail($sformatf("sweep lookup was a %s", sweep_class));
+    if (sweep_writes.size() != ((sweep_mark || sweep_verify) ? 2 : 1)
+        || sweep_writes[0].state != ENTRY_PRESENT)
+      fail("sweep tile index writes are not its fill end");
+    else if ((sweep_mark || sweep_verify) && (sweep_writes[1].state != ENTRY_FAULTED
+             || sweep_writes[1].cause != mark_cause))
+      fail("sweep mark not written after the fill end");
+  endtask
 
   // Read ends, and idle held from the end of each drain
   bit settled = 1'b0;
@@ -1731,6 +1911,9 @@ module bdn_fetch_tb;
         continue;
       end
       if (verify_tile(dispatch.pos) && dispatch.source == SOURCE_CONCEAL) continue;
+      if ((sweep_mark || sweep_verify) && dispatch.pos == SWEEP_TILE
+          && dispatch.source == SOURCE_CONCEAL)
+        continue;
       if (dispatch.pos != requests[i%request_count]) begin
         fail($sformatf("dispatch %0d out of order", i));
       end else if (!dispatch.shared) begin
@@ -1754,6 +1937,7 @@ module bdn_fetch_tb;
       end
     end
     check_verify_reads();
+    check_sweep();
     foreach (faults[i]) begin
       fault_cause_e cause;
       if (verify_tile(faults[i].pos)) continue;

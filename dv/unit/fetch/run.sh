@@ -126,4 +126,28 @@ fi
 run verify_s17 +seed=17 +rate=20 +verify
 run ring_verify_s18 +seed=18 +rate=20 +verify +real_ring
 
+# Fill end sweep. A demand lookup of a tile in each cycle from the one its
+# fill's last beat is accepted (F) to two cycles past the index write (W),
+# alone, with a decompressor fault mark and with a verify mark of the tile in
+# the same cycle, on the ring model and on the ring RTL
+for kind in plain mark verify; do
+  for ring in model real; do
+    offsets=""
+    for k in 0 1 2 3 4 5 6; do
+      args="+seed=$((30 + k)) +rate=20 +sweep=$k"
+      [[ $kind != plain ]] && args="$args +sweep_$kind"
+      [[ $ring == real ]] && args="$args +real_ring"
+      run "sweep_${kind}_${ring}_k$k" $args
+      offsets="$offsets $(sed -n 's/^sweep: .*(lookup \(-\?[0-9]*\) cycles from it).*/\1/p' \
+        "$build/sweep_${kind}_${ring}_k$k.log")"
+    done
+    for offset in -3 -2 -1 0 1 2; do
+      if [[ " $offsets " != *" $offset "* ]]; then
+        echo "FAIL  sweep $kind on the $ring ring never looked up $offset cycles from the index write"
+        failed=1
+      fi
+    done
+  done
+done
+
 exit $failed
