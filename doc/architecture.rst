@@ -101,8 +101,8 @@ window a row ahead of the prefetcher, and the header manager validates and
 caches them. The prefetcher then walks each window in raster order. For each
 tile it takes the header from the cache, allocates the record's sectors at the
 head of the plane's ring region, marks the index entry in flight and issues
-the read. Beats are written straight into the ring as they arrive, so the ring
-itself is the reorder buffer.
+the read. Beats go into the ring as they arrive, through a two-word fill
+queue in front of the banks, so the ring itself is the reorder buffer.
 
 A codec read becomes one tile request per tile. The demand lookup pipeline
 reads the tile index and classifies each request as a hit, a merge onto a fill
@@ -113,11 +113,45 @@ to whichever decompressor is free. A request for the tile that a decompressor
 has just been given shares that decode.
 
 The lookup pipeline reads the index in its first cycle and places the request
-in the dispatch queue in its fourth. The ring forwards index writes made in
-the first two cycles to the result, and the fetch engine watches fill
-completions in the third and fourth cycles. The Murphi model of the pipeline
-(``dv/formal/murphi/lookup_pipeline.m``) shows that without the second of
-these a request can wait forever on a fill that has already ended.
+in the dispatch queue in its fourth. Index writes leave the fetch engine from
+a register, and the ring forwards the writes presented in the lookup's first
+two cycles to the result. Both forwarding compares start from flops. The fetch
+engine tells merged requests that a fill is done one cycle after its index
+write, in the lookup's third and fourth cycles, which releases every request
+that read the index before the write. The Murphi model of the pipeline
+(``dv/formal/murphi/lookup_pipeline.m``) shows that without the release in the
+fourth cycle a request can wait forever on a fill that has already ended.
+
+A fill's index entry turns present only after the ring has written the
+record's last word, so a hit never reads a word that is not yet in its bank.
+The tracker marks the last beat of each fill, and the ring pulses
+``rng_fch_fill_written`` once per last word, in fill order. The fill end waits
+in the fetch engine's four-entry fill end queue until its pulse arrives, and
+a fill that ended in a timeout carried no word into the ring, so it leaves as
+soon as it reaches the head. The table gives the cycles for a fill whose last
+beat the ring accepts in cycle F, with no load holding the word's bank. A load
+in the way, or a word ahead of it in the fill queue, moves everything from
+the bank write on by up to two cycles.
+
+======================================================  ===========
+Event                                                   Cycle
+======================================================  ===========
+Last beat accepted by the ring, fill end queued         F
+Last word written to its bank                           F+1
+Written pulse, fill end leaves the queue                F+2
+Index write presented on the port (W)                   F+3
+Index RAM written, seen by reads from                   F+4
+Fill done seen by the dispatch queue                    F+4
+======================================================  ===========
+
+A lookup that reads the index in W-1 or W finds the new entry through
+forwarding, and a later one finds it in the RAM. An earlier lookup finds the
+tile in flight and is released by the fill done, so a read of the tile around
+its fill end is a hit or a merge and never a second DRAM read. A fault mark or
+verify mark of the tile that arrives while its fill end is waiting, either in
+the tracker's event register or in the fill end queue, also waits and is
+written after it. The fill end queue and the index write register count as
+fills in flight for retirement and for the unit's idle.
 
 Each plane has its own window and its own ring region. A window advances
 when the codec reads a row at or below the window's first row plus the job's
