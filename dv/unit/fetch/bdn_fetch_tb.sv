@@ -763,7 +763,7 @@ module bdn_fetch_tb;
           tail_row[p]++;
         end
       end
-      model_free_ready <= chance(70);
+      model_free_ready   <= chance(70);
 
       // Fill queue as the ring keeps it: two words, the ready taken from the
       // count, and the head written at once or after one refusal. Loads see a
@@ -1167,7 +1167,8 @@ module bdn_fetch_tb;
 
           // Beats of one ID stay in order once a duplicate can share it
           if (replay_open || echo_budget > 0)
-            for (int j = 0; j < i; j++) if (responses[j].id == responses[i].id) older_same_id = 1'b1;
+            for (int j = 0; j < i; j++)
+            if (responses[j].id == responses[i].id) older_same_id = 1'b1;
           if (responses[i].due <= cycle && !older_same_id) eligible.push_back(i);
         end
         m_axi_rvalid <= 1'b0;
@@ -1721,8 +1722,8 @@ module bdn_fetch_tb;
       sweep_lookup_cycle = cycle;
       if (!fch_apt_ready) fail("codec request refused in the sweep cycle");
       apt_fch_valid = 1'b1;
-      apt_fch_pos = SWEEP_TILE;
-      request_gate = 1;
+      apt_fch_pos   = SWEEP_TILE;
+      request_gate  = 1;
       if (sweep_mark) begin
         dcp_fch_mark_valid[0] = 1'b1;
         dcp_fch_mark_pos[0]   = SWEEP_TILE;
@@ -1784,18 +1785,27 @@ module bdn_fetch_tb;
     if (sweep_at < 0) return;
     writes = "";
     foreach (sweep_writes[i])
-      writes = {writes, $sformatf(" %s/%s@F+%0d", sweep_writes[i].state.name(),
-                                  sweep_writes[i].cause.name(),
-                                  sweep_write_cycles[i] - sweep_fill_cycle)};
-    $display("sweep: lookup at F+%0d, fill end leaves the queue at F+%0d, index write at F+%0d (lookup %0d cycles from it), %s; %0d record reads; index writes%s",
-             sweep_lookup_cycle - sweep_fill_cycle, sweep_written_cycle - sweep_fill_cycle,
-             sweep_write_cycle - sweep_fill_cycle, sweep_lookup_cycle - sweep_write_cycle,
-             sweep_class, sweep_reads, writes);
+      writes = {
+        writes,
+        $sformatf(
+            " %s/%s@F+%0d",
+            sweep_writes[i].state.name(),
+            sweep_writes[i].cause.name(),
+            sweep_write_cycles[i] - sweep_fill_cycle
+        )
+      };
+    $display(
+        "sweep: lookup at F+%0d, fill end leaves the queue at F+%0d, index write at F+%0d (lookup %0d cycles from it), %s; %0d record reads; index writes%s",
+        sweep_lookup_cycle - sweep_fill_cycle, sweep_written_cycle - sweep_fill_cycle,
+        sweep_write_cycle - sweep_fill_cycle, sweep_lookup_cycle - sweep_write_cycle, sweep_class,
+        sweep_reads, writes);
     if (sweep_fill_cycle < 0 || sweep_lookup_cycle < 0) fail("sweep never ran");
     if (sweep_reads != 1) fail($sformatf("sweep tile read %0d times", sweep_reads));
     mark_cause = sweep_mark ? CAUSE_CRC : CAUSE_LENGTH;
     if (sweep_class != "hit" && sweep_class != "merge"
-        && !((sweep_mark || sweep_verify) && sweep_class == $sformatf("conceal %s", mark_cause.name())))
+        && !((sweep_mark || sweep_verify) && sweep_class == $sformatf(
+            "conceal %s", mark_cause.name()
+        )))
       fail($sformatf("sweep lookup was a %s", sweep_class));
     if (sweep_writes.size() != ((sweep_mark || sweep_verify) ? 2 : 1)
         || sweep_writes[0].state != ENTRY_PRESENT)

@@ -1146,8 +1146,7 @@ module tb_ring;
     $display("  fill refused %0d cycles, ready %0d times while a load held the head's bank",
              refused, ready_on_taken);
     $display("  %0d written pulses for %0d records, longest %0d cycles after the last word",
-             records_written - written_before, records_pushed - pushed_before,
-             written_latency_max);
+             records_written - written_before, records_pushed - pushed_before, written_latency_max);
     if (ready_on_taken == 0) fail("no cycle with the head's bank taken by a load");
     if (records_written - written_before != records_pushed - pushed_before)
       fail("written pulses do not match the records");
