@@ -7,7 +7,7 @@ mkdir -p "$out"
 status=0
 # MODEL_THREADS caps the checker's threads, and 0 (the default) uses them all.
 # The pipeline model has a free-running clock rule, so stranding is checked by
-# its invariants rather than by stuttering detection.
+# its invariants and its liveness property rather than by stuttering detection.
 declare -A deadlock=([read_protocol]=stuttering [lookup_pipeline]=stuck)
 for model in read_protocol lookup_pipeline; do
   rumur --threads "${MODEL_THREADS:-0}" --deadlock-detection "${deadlock[$model]}" \
