@@ -13,15 +13,16 @@ set dbu [$block getDbUnitsPerMicron]
 
 # Sub-unit of an instance name: the first level of the hierarchy, with the
 # generate scope of the two decompressors kept apart
+#
+# Flattened names separate the levels with '.' or '/'.
 proc unit_of {name} {
-  if {[regexp {^g_decompressor\[(\d+)\]\.} $name -> index]} {
+  if {[regexp {^g_decompressor\[(\d+)\][./]} $name -> index]} {
     return "decompressor$index"
   }
-  set parts [split $name .]
-  if {[llength $parts] < 2} {
+  if {![regexp {^([^./]+)[./]} $name -> first]} {
     return top
   }
-  return [regsub {^u_} [lindex $parts 0] {}]
+  return [regsub {^u_} $first {}]
 }
 
 # Size, as synthesized
@@ -62,7 +63,10 @@ foreach inst [$block getInsts] {
 # cells have locations. We give every cell the core's centre, so wires have
 # no length and only pin loads drive the repair, then time the result. No
 # placement parasitics are estimated, because the Steiner trees of the
-# block's reset and clock nets with every pin on one point take hours.
+# block's reset and clock nets with every pin on one point take hours. The
+# reset nets are left to the flow's later steps, because buffering the
+# block's 67,000-pin reset net on one point crashes repair_design, and reset
+# pins are not timed here anyway.
 set unrepaired_slack [sta::worst_slack_cmd max]
 initialize_floorplan -utilization 30 -aspect_ratio 1 -core_space 2 -site $::env(PLACE_SITE)
 set core [$block getCoreArea]
@@ -71,6 +75,11 @@ set centre_y [expr {([$core yMin] + [$core yMax]) / 2}]
 foreach inst [$block getInsts] {
   $inst setLocation $centre_x $centre_y
   $inst setPlacementStatus PLACED
+}
+set reset_pins [get_pins -quiet -hierarchical -filter "name == RESETN || name == SETN"]
+set reset_nets [get_nets -quiet -of_objects $reset_pins]
+if {[llength $reset_nets] > 0} {
+  set_dont_touch $reset_nets
 }
 repair_design -verbose
 
