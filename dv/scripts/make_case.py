@@ -31,7 +31,7 @@ TRAFFIC_KEYS = ("write_burst_max", "read_burst_max", "bready_pct", "rready_pct",
                 "write_on_exit_pct", "write_off_exit_pct", "read_on_exit_pct", "read_off_exit_pct")
 JOB_KEYS = ("luma_sectors", "read_pattern", "reads_first", "read_delay", "read_limit", "single_gap",
             "spread", "repeat_pct", "check_latency_max", "check_latency_p99", "check_read_rate",
-            "check_write_rate", "conceal_slverr")
+            "check_write_rate", "conceal_slverr", "fill_end_quiet", "min_merged")
 
 
 def set_base(index, name):
@@ -585,6 +585,7 @@ def main(argv=None):
                 value = job[key]
                 lines.append(f"{key} {int(value) if isinstance(value, bool) else value}")
         lines += directed
+        lines += ["fill_end {} {} {} {}".format(*target) for target in job.get("fill_end_reads", [])]
         if "read_steps" in job:
             limit = min(int(traffic.get("read_burst_max", 32)), 16 if depth == 10 else 32)
             lines += read_steps_plan(job, job.get("width", 256) // 32, limit)

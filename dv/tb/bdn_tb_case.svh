@@ -49,6 +49,9 @@ class bdn_tb_job_desc;
   int    check_latency_p99;
   real   check_read_rate;
   real   check_write_rate;
+  int    fill_end_targets[$][4];
+  bit    fill_end_quiet;
+  int    min_merged;
 
   function new(int index);
     this.index = index;
@@ -84,6 +87,8 @@ class bdn_tb_job_desc;
     check_latency_p99 = 0;
     check_read_rate = 0.0;
     check_write_rate = 0.0;
+    fill_end_quiet = 1'b0;
+    min_merged = 0;
   endfunction
 endclass
 
@@ -363,6 +368,13 @@ class bdn_tb_case;
       "check_latency_p99": void'($sscanf(line, "%s %d", key, job.check_latency_p99));
       "check_read_rate": void'($sscanf(line, "%s %f", key, job.check_read_rate));
       "check_write_rate": void'($sscanf(line, "%s %f", key, job.check_write_rate));
+      "fill_end": begin
+        int target[4];
+        void'($sscanf(line, "%s %d %d %d %d", key, target[0], target[1], target[2], target[3]));
+        job.fill_end_targets.push_back(target);
+      end
+      "fill_end_quiet": void'($sscanf(line, "%s %d", key, job.fill_end_quiet));
+      "min_merged": void'($sscanf(line, "%s %d", key, job.min_merged));
       default: return 1'b0;
     endcase
     return 1'b1;

@@ -59,6 +59,7 @@ class bdn_tb_codec;
   int                                 probe_after_job;
   bit                                 paused;
   bit                                 switch_at_once;
+  bdn_tb_fill_end                     fill_end;
 
   function new(virtual bdn_tb_axi_if #(32, 6, 128) vif, longint seed, bdn_tb_collector collector);
     this.vif = vif;
@@ -74,6 +75,7 @@ class bdn_tb_codec;
     probe_after_job = -1;
     paused = 1'b0;
     switch_at_once = 1'b0;
+    fill_end = null;
     reset();
   endfunction
 
@@ -224,8 +226,18 @@ class bdn_tb_codec;
         collector.outstanding() == 0;
   endfunction
 
+  // Reads that a case times against a fill's end
+  function bit timed_done(int index);
+    return fill_end == null || fill_end.finished(index);
+  endfunction
+
+  function bit timed_hold(int index);
+    return fill_end != null && fill_end.quiet(index);
+  endfunction
+
   function void tick(longint cycle);
     bdn_tb_codec_job job;
+    bit              timed;
     now = cycle;
 
     // Handshakes of the cycle that ends now
@@ -249,9 +261,10 @@ class bdn_tb_codec;
     if (vif.rvalid && vif.rready)
       collector.arrive_read_beat(int'(vif.rid), vif.rdata, vif.rresp, vif.rlast, now);
 
-    job = current();
+    job   = current();
+    timed = job != null && !timed_done(job.index);
     if (job != null && job.writes.size() == 0 && job.reads.size() == 0 && !aw_busy && !ar_busy &&
-        w_queue.size() == 0 && collector.writes.size() == 0) begin
+        w_queue.size() == 0 && collector.writes.size() == 0 && !timed) begin
       void'(jobs.pop_front());
       job_started = 1'b0;
       last_parity = job.parity;
@@ -317,9 +330,23 @@ class bdn_tb_codec;
     end
     vif.wvalid <= w_busy;
 
-    // Read address
+    // Read address, a read timed against a fill end first
     if (ar_gap > 0) ar_gap--;
-    if (!ar_busy && !paused && ar_gap == 0 && job != null && job.reads.size() > 0) begin
+    if (!ar_busy && job != null && fill_end != null) begin
+      bdn_tb_burst_t burst;
+      if (fill_end.due(job.index, burst)) begin
+        ar_txn = make_txn(job, burst, 1'b1);
+        vif.arid <= 6'(ar_txn.id);
+        vif.araddr <= aperture(1'b1, job.depth10, job.parity, burst.plane, burst.row, burst.col);
+        vif.arlen <= 8'(ar_txn.beats - 1);
+        vif.arsize <= 3'd4;
+        vif.arburst <= 2'b01;
+        ar_busy = 1'b1;
+        fill_end.presented(ar_txn);
+      end
+    end
+    timed = job != null && timed_hold(job.index);
+    if (!ar_busy && !paused && ar_gap == 0 && job != null && job.reads.size() > 0 && !timed) begin
       bdn_tb_burst_t burst;
       bit            hold;
       burst = job.reads[0];

@@ -65,6 +65,7 @@ class bdn_tb_dram;
   longint                                     required_late                  [$];
   int                                         order_errors;
   bdn_tb_dram_txn                             b_current;
+  bdn_tb_fill_end                             fill_end;
 
   // Timing and fault settings
   int                                         latency_min;
@@ -128,6 +129,7 @@ class bdn_tb_dram;
     write_timeout = 0;
     late_responses = 0;
     overlap_errors = 0;
+    fill_end = null;
     reset();
   endfunction
 
@@ -397,15 +399,23 @@ class bdn_tb_dram;
     return word[8*int'(addr%16)+:8];
   endfunction
 
+  // Last beat of a fill that a case times a codec read against
+  function bit held(bdn_tb_dram_txn txn);
+    return fill_end != null && fill_end.holds(txn);
+  endfunction
+
   // Oldest pending transaction of each ID that is due, one of them at random
   function int pick(ref bdn_tb_dram_txn pending[$], input int prefer);
     int candidates[$];
     bit seen[64];
     foreach (pending[i]) begin
-      if (!seen[pending[i].id] && pending[i].ready <= now) candidates.push_back(i);
+      if (!seen[pending[i].id] && pending[i].ready <= now && !held(pending[i]))
+        candidates.push_back(i);
       seen[pending[i].id] = 1'b1;
     end
     if (candidates.size() == 0) return -1;
+    if (fill_end != null)
+      foreach (candidates[i]) if (fill_end.released(pending[candidates[i]])) return candidates[i];
     foreach (candidates[i]) if (candidates[i] == prefer && rng.percent(continue_pct)) return prefer;
     return candidates[rng.range(0, candidates.size()-1)];
   endfunction
@@ -512,6 +522,7 @@ class bdn_tb_dram;
       if (read_bursts_at.exists(txn.addr)) read_bursts_at[txn.addr]++;
       else read_bursts_at[txn.addr] = 1;
       apply_rules("R", txn, read_bursts_at[txn.addr]);
+      if (fill_end != null) fill_end.dram_read(txn);
       outstanding_reads++;
       if (outstanding_reads > max_outstanding_reads) max_outstanding_reads = outstanding_reads;
       if (txn.drop) begin

@@ -9,6 +9,7 @@ class bdn_tb_env;
   bdn_tb_dram             dram;
   bdn_tb_apb              apb;
   bdn_tb_trace            trace;
+  bdn_tb_fill_end         fill_end;
   bdn_tb_rng              rng;
   string                  test;
   longint                 cycle;
@@ -59,6 +60,12 @@ class bdn_tb_env;
     dram.awready_pct = cfg.ready_pct[0];
     dram.wready_pct = cfg.ready_pct[1];
     dram.arready_pct = cfg.ready_pct[2];
+    fill_end = null;
+    if (bdn_tb_fill_end::wanted(cfg)) begin
+      fill_end = new(cfg, codec_vif, dram_vif, codec, dram);
+      codec.fill_end = fill_end;
+      dram.fill_end = fill_end;
+    end
   endfunction
 
   function void error(string text);
@@ -75,6 +82,7 @@ class bdn_tb_env;
       apb.reset();
     end else begin
       trace.tick(cycle);
+      if (fill_end != null) fill_end.tick(cycle);
       codec.tick(cycle);
       dram.tick(cycle);
     end
@@ -516,6 +524,7 @@ class bdn_tb_env;
     wait_job_count(desc.index + 1 - job_offset);
     trace.mark("done", desc.index, cycle);
     read_counters(desc.index);
+    if (fill_end != null) fill_end.finish_job(desc, apb);
     jobs_done++;
     stats = collector.job(desc.index);
     $display("[tb] job %0d done at cycle %0d", desc.index, cycle);
@@ -734,6 +743,7 @@ class bdn_tb_env;
   endtask
 
   function int total_errors();
-    return errors + collector.errors + dram.errors + apb.errors + cfg.errors + trace.errors;
+    return errors + collector.errors + dram.errors + apb.errors + cfg.errors + trace.errors +
+        (fill_end != null ? fill_end.errors : 0);
   endfunction
 endclass

@@ -6,6 +6,8 @@ package bdn_tb_pkg;
   // outstanding, which the port checker must let through
   bit injected_r_beat;
 
+  typedef class bdn_tb_fill_end;
+
   `include "bdn_tb_flip.svh"
   `include "bdn_tb_random.svh"
   `include "bdn_tb_stats.svh"
@@ -16,6 +18,7 @@ package bdn_tb_pkg;
   `include "bdn_tb_apb.svh"
   `include "bdn_tb_trace.svh"
   `include "bdn_tb_case.svh"
+  `include "bdn_tb_fill_end.svh"
   `include "bdn_tb_env.svh"
   `include "bdn_tb_directed.svh"
   `include "bdn_tb_campaign.svh"
