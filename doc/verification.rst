@@ -57,7 +57,14 @@ Test                    What it checks
                         reference and compared tile by tile
 ``smoke_p010``          The same at 10 bits
 ``readback_hits``       Reads that hit in the ring, merge onto fills and miss
-                        outside the window, with windows advancing in both planes
+                        outside the window, with windows advancing in both
+                        planes. Six reads per job are taken 32 to 96 cycles
+                        before the last beat of their tile's fill, and
+                        ``TILES_MERGED`` must grow by at least six
+``fill_end_reads``      Whole-tile reads taken from 4 cycles before to 12 cycles
+                        after the last beat of their tile's prefetch fill, one
+                        offset per tile, at 8 and 10 bits. No tile's record may
+                        be read a second time
 ``wrap``                Regions of 64 sectors, so records straddle each region's
                         end
 ``jobs_back_to_back``   Five jobs through the shadow with format changes from 8
@@ -212,11 +219,13 @@ The cover points of the test plan are ``cover property`` statements in
 from inside the units by hierarchical reference. ``bdn_tb_cover_codec`` is
 bound into the compressor, in the top-level testbench and in the compressor
 bench, because the record sizes at the raw size come from the directed tiles
-of that bench. A point bound into several instances counts the hits of all of
-them. The run fails when a cover point has no hit or does not reach the data,
-and names the point. The report gives the hits of each point and the runs that
-hit it. Every point except ``c_reset_traffic`` counts only while the reset
-is released, because the flops start from random values.
+of that bench. ``bdn_tb_cover_fill_end`` counts an event of the testbench
+itself, the reads that it times against a fill's last beat. A point bound
+into several instances counts the hits of all of them. The run fails when a
+cover point has no hit or does not reach the data, and names the point. The
+report gives the hits of each point and the runs that hit it. Every point
+except ``c_reset_traffic`` counts only while the reset is released, because
+the flops start from random values.
 
 Each of the twelve fault causes has its own point, counted when a record of
 that cause enters the fault log (``c_cause_crc``, ``c_cause_length``,
@@ -244,6 +253,9 @@ Cover point                  What it shows                                 Hit b
 ``c_straddle_chroma``        The same in the chroma region                 ``wrap``
 ``c_merge``                  A codec read of a tile whose prefetch fill    ``wrap``
                              is in flight
+``c_fill_end_read``          A codec read of a tile taken 0 to 8 cycles    ``fill_end_reads``
+                             after the last beat of the tile's prefetch
+                             fill
 ``c_abort_reads_retry``      An abort while all 32 trackers are busy and   ``abort_reads``
                              a record write retry is pending
 ``c_conceal``                A faulted tile dispatched as concealment      ``fault_causes_nv12``

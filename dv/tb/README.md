@@ -58,6 +58,19 @@ block, so one `write_timeout` record for its tile is accepted even where the
 case lists none. Every response sent past the write timeout is printed with
 the writes of the same ID that wait behind it.
 
+A case can time whole-tile reads against the end of their tile's prefetch
+fill (`bdn_tb_fill_end.svh`). The first record read of a named tile in its job
+is its fill, because the codec has not asked for the tile yet. The DRAM model
+holds the last beat of each such fill, and the tiles are then taken one at a
+time. For a negative offset the codec presents its read at once and the last
+beat is released so that it is taken that many cycles after the AR handshake.
+For a zero or positive offset the last beat is released at once and the read
+is presented so that its handshake comes that many cycles after the beat. A
+stall on either side shifts the measured offset, which is printed per tile. A
+second record read of a timed tile before its read has returned, or within
+3,000 cycles after it, is an error, because it is a miss where the read should
+have merged onto the fill or hit.
+
 The collector gives every codec transaction a sequence number, a departure
 time (the address handshake) and a CRC-32 over its expected data. Reads must
 come back whole, in AR order and with the expected data, and write responses in
@@ -88,7 +101,8 @@ the verification document).
 | --- | --- | --- |
 | `smoke_nv12` | 256x64 NV12 frame written, then read back as the next job's reference | DRAM image of both jobs |
 | `smoke_p010` | The same in P010 | DRAM image of both jobs |
-| `readback_hits` | Reads of fills in flight, ring hits, misses below the windows, then both windows walked down, at 8 and 10 bits | DRAM record reads per reference tile are printed |
+| `readback_hits` | Reads of fills in flight, ring hits, misses below the windows, then both windows walked down, at 8 and 10 bits. Six reads per job are taken 32 to 96 cycles before the last beat of their tile's fill | `TILES_MERGED` grows by at least six per job, DRAM record reads per reference tile are printed |
+| `fill_end_reads` | 17 whole-tile reads per job, each taken at its own offset from 4 cycles before to 12 cycles after the last beat of its tile's prefetch fill, with the job's other reads held until they are done, then the frame in raster order, at 8 and 10 bits | No second record read of a timed tile, measured offsets printed |
 | `wrap` | Ring regions of 64 sectors for luma and then for chroma | |
 | `jobs_back_to_back` | Five jobs armed through the shadow, 8-bit, 10-bit, 8-bit, with frame size changes | DRAM image of every job |
 | `latency` | Isolated single-tile ring hits at both depths, then the same under full-rate writes | First beat at most 24 cycles isolated, 99th percentile at most 40 under writes |
@@ -193,6 +207,9 @@ although a request whose valid was already up completes its handshake.
 | `read_steps` | An explicit read plan (read pattern `plan`): `["rows", plane, first, last, wait]`, `["tile", plane, row, col, tiles, wait, idle]` and `["pause", cycles]` |
 | `check_hit_latency` | Worst and 99th percentile first-beat latency of the reads that the tiering model knows are ring hits |
 | `settle_expect` | Tiles `[plane, row, col]` whose first request must be followed by a codec pause long enough for the tiering check's pause rule. The check fails when the pause is too short, and it also asks that the header row of every row of the filled window prefix has been read by the end of the pause |
+| `fill_end_reads` | Reads timed against a fill's end, each `[plane, row, col, offset]` (see below) |
+| `fill_end_quiet` | Hold the job's other reads until every timed read has returned |
+| `min_merged` | Least growth of `TILES_MERGED` over the job |
 | `exact_writes` | Set to false when write IDs may be reused while a response is held, so that some writes of the job time out and are written again, and the sectors of its record writes are not compared with the model's records |
 
 `expect_stale` at the top of a case gives the expected `STALE_COUNT`, and
