@@ -1,7 +1,8 @@
 // Codec reads timed against the last beat of their tile's prefetch fill
 
-// Targets whose read was taken in the cover window, for bdn_tb_cover_fill_end
-int fill_end_window_reads = 0;
+// Set for one cycle when a target's read was taken in the cover window, for
+// bdn_tb_cover_fill_end
+bit fill_end_window_read = 1'b0;
 
 class bdn_tb_fill_end_target;
   int             job;
@@ -201,6 +202,7 @@ class bdn_tb_fill_end;
     bdn_tb_codec_job job;
     now = cycle;
     job = codec.current();
+    fill_end_window_read = 1'b0;
 
     // Handshakes of the edge
     if (codec_vif.arvalid && codec_vif.arready && job != null) open_job = job.index;
@@ -222,7 +224,7 @@ class bdn_tb_fill_end;
           current.read.received == current.read.beats) begin
         longint measured;
         measured = current.taken - current.last_beat;
-        if (measured >= WINDOW_FIRST && measured <= WINDOW_LAST) fill_end_window_reads++;
+        if (measured >= WINDOW_FIRST && measured <= WINDOW_LAST) fill_end_window_read = 1'b1;
         $display(
             "[tb] fill end: %s offset %0d, read taken at cycle %0d, %0d cycles from the last fill beat at cycle %0d (held %0d cycles)",
             current.name(), current.offset, current.taken, measured, current.last_beat,

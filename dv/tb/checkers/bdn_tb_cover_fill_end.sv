@@ -5,13 +5,9 @@ module bdn_tb_cover_fill_end (
     input logic rst_n
 );
 
-  // The count is kept by the testbench class that times the reads
-  int counted_q = 0;
-
-  always_ff @(posedge clk) counted_q <= bdn_tb_pkg::fill_end_window_reads;
-
+  // Raised by the testbench class that times the reads
   c_fill_end_read :
-  cover property (@(posedge clk) disable iff (!rst_n) bdn_tb_pkg::fill_end_window_reads != counted_q);
+  cover property (@(posedge clk) disable iff (!rst_n) bdn_tb_pkg::fill_end_window_read);
 
 endmodule
 
