@@ -50,7 +50,6 @@ Tests
 The tests that CI runs are listed in ``dv/tests/ci_tests.txt`` and run by
 ``make test``. ``make perf`` runs the 1920x1088 measurement.
 
-<<<<<<< HEAD
 ========================  =========================================================
 Test                      What it checks
 ========================  =========================================================
@@ -59,7 +58,14 @@ Test                      What it checks
                           reference and compared tile by tile
 ``smoke_p010``            The same at 10 bits
 ``readback_hits``         Reads that hit in the ring, merge onto fills and miss
-                          outside the window, with windows advancing in both planes
+                          outside the window, with windows advancing in both
+                          planes. Six reads per job are taken 32 to 96 cycles
+                          before the last beat of their tile's fill, and
+                          ``TILES_MERGED`` must grow by at least six
+``fill_end_reads``        Whole-tile reads taken from 4 cycles before to 12 cycles
+                          after the last beat of their tile's prefetch fill, one
+                          offset per tile, at 8 and 10 bits. No tile's record may
+                          be read a second time
 ``wrap``                  Regions of 64 sectors, so records straddle each region's
                           end
 ``jobs_back_to_back``     Five jobs through the shadow with format changes from 8
@@ -156,101 +162,6 @@ Test                      What it checks
                           concealment and unaffected data
 ``detection_ci``          1,000 random corruptions of 4 to 16 record bits
 ========================  =========================================================
-=======
-======================  =========================================================
-Test                    What it checks
-======================  =========================================================
-``smoke_nv12``          An 8-bit frame is written and its DRAM image compared
-                        with the model's, then read back as the next job's
-                        reference and compared tile by tile
-``smoke_p010``          The same at 10 bits
-``readback_hits``       Reads that hit in the ring, merge onto fills and miss
-                        outside the window, with windows advancing in both
-                        planes. Six reads per job are taken 32 to 96 cycles
-                        before the last beat of their tile's fill, and
-                        ``TILES_MERGED`` must grow by at least six
-``fill_end_reads``      Whole-tile reads taken from 4 cycles before to 12 cycles
-                        after the last beat of their tile's prefetch fill, one
-                        offset per tile, at 8 and 10 bits. No tile's record may
-                        be read a second time
-``wrap``                Regions of 64 sectors, so records straddle each region's
-                        end
-``jobs_back_to_back``   Five jobs through the shadow with format changes from 8
-                        to 10 bits and back
-``latency``             First-beat latency of isolated ring hits, and under
-                        full-rate writes
-``frame_end``           An AR and an AW in the first cycle after the last write
-                        response of a frame with no job armed
-``reset_traffic``       Reset with reads, writes and fills outstanding, then an
-                        AR, an AW and an APB access in the first cycle after it
-``fault_causes_nv12``   Every reference-side cause at 8 bits on luma and chroma
-                        (CRC, length, header parity, reserved bits, mode and
-                        sector count, mode invalid, frame tag, fill read error
-                        and timeout, header row read error and timeout), with
-                        concealment and then with SLVERR
-``fault_causes_p010``   The same at 10 bits
-``fault_misses``        Misses below the windows whose record read fails or
-                        times out, and a failed miss header read, at 8 bits with
-                        concealment and at 10 bits with SLVERR
-``write_faults_p010``   Record writes at 10 bits that time out and recover, fail
-                        twice or time out twice, and a failed header line write,
-                        then the frame read back with SLVERR
-``verify_read``         Headers with two flipped bits that keep their parity
-                        (header cause) and prefixes with flipped length bits
-                        (length cause), at both depths
-``verify_window``       A verify read that ends after its tile's row has left a
-                        32-row chroma window
-``fault_backlog``       Three failed header rows and repeated misses of a
-                        failing tile with the fault log read only at the end,
-                        so that records and overflows count each tile once
-``abort_reads``         Abort with 32 DRAM reads outstanding and a write retry
-                        pending, then a job that runs to the end
-``abort_switch``        Abort while a job drains with the next one armed
-``abort_timeouts``      Abort with fills, misses and header row reads whose
-                        responses come just before and just after the timeout
-``stale_response``      A read response sent twice, the copy arriving after the
-                        tracker was given a new tile and before its read was
-                        accepted, or later while the tracker is idle
-``registers``           Reset values, refused accesses, byte strobes, reads that
-                        break each burst rule, the shadow against the active
-                        copy, and an AW and an AR in the first cycle after the
-                        last write response of a frame with a shadow armed
-``counters``            Interrupt handling as firmware does it, then
-                        ``FAULT_COUNT`` and the counter registers against the
-                        logged records and the DRAM traffic
-``region_full``         A luma region that holds two rows of the window while
-                        chroma prefetches its whole window
-``miss_run``            Reads outside the windows only, with runs of three reads
-                        below them that must not move them
-``advance_queue``       Window advances with reads queued behind them
-``miss_burst``          Bursts of 32 tiles of rows the windows have left, so that
-                        every tile misses and the miss buffer fills
-``intra_skip``          A skip far down a 64x2048 frame, then ring hits again,
-                        with their first-beat latency
-``pause_header_row``    A read that moves the chroma window onto row 5 followed
-                        by a codec pause, in which the row's header row and the
-                        window's fills must be read, at both depths and with
-                        failing header rows
-``late_write_reuse``    Record write responses held for four and six write
-                        timeouts, after the write's retry and inside the eight
-                        within which DRAM answers, with OKAY, with SLVERR and
-                        across a job switch, which must be ignored
-``parity_cross``        Accesses of the other parity while the frame is written,
-                        and right after it with the next job armed at the same
-                        parity, all refused with no fault record
-``shadow_rewrite``      The shadow rewritten while armed behind a running job
-``fault_log_race``      A fault log drained by the handler while 384 records
-                        stream in, with every tile read or counted as lost
-``abort_verify``        Abort while verify reads are queued, which must not be
-                        issued and whose tiles log the length cause
-``perf_p010``           A 1920x1088 P010 frame with DRAM latency 100 to 250
-``campaign_ci``         300 injected faults over full jobs (corrupt records and
-                        headers, error, dropped and late responses, ring
-                        double-bit errors), checked for tile, cause,
-                        concealment and unaffected data
-``detection_ci``        1,000 random corruptions of 4 to 16 record bits
-======================  =========================================================
->>>>>>> hazardtest
 
 After every top-level run, the DRAM read trace and the counters read at each
 job end are checked against the tiering model in ``dv/model``: the windows that
