@@ -155,8 +155,16 @@ module bdn_fetch_check
 
   // Fill ends. The queue never overflows, its written pulses all belong to
   // fill ends that carried a word into the ring, and a job starts with the
-  // queue and the index write register empty.
+  // queue and the index write register empty. A pulse can come while a
+  // timeout is at the head, so the count of pulses taken ahead is bounded by
+  // the carried fill ends still in the queue, not by those still without a
+  // pulse.
   logic [2:0] carried_open_q;
+  logic [2:0] carried_pending_q;
+  logic [2:0] carried_queued;
+  logic carried_left;
+  logic signed [3:0] written_ahead_q;
+  logic fill_carried_q[$];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) carried_open_q <= '0;
@@ -171,7 +179,13 @@ module bdn_fetch_check
   fill_written_owned :
   assert property (rng_fch_fill_written |-> carried_open_q != '0);
   fill_written_counted :
-  assert property (fill_written_count <= carried_open_q);
+  assert property (fill_written_count <= carried_queued);
+
+  // The n-th carried fill end reaches the index write register only after
+  // the n-th written pulse
+  fill_end_after_written :
+  assert property (written_ahead_q > 0 || (written_ahead_q == 0 && !carried_left));
+
   fill_end_empty_at_start :
   assert property (job_start |-> (fill_end_valid == '0) && !(index_wr_valid && index_wr_fill)
       && (fill_written_count == '0));
@@ -185,19 +199,31 @@ module bdn_fetch_check
   logic fill_write_order_q;
   logic mark_overtaken_q;
 
+  // Carried fill ends in the queue or the index write register, and in the
+  // queue alone
+  assign carried_left = index_wr_valid && index_wr_fill && fill_carried_q.size() != 0
+      && fill_carried_q[0];
+  assign carried_queued = carried_pending_q - 3'(carried_left);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fill_pending_q.delete();
+      fill_carried_q.delete();
+      carried_pending_q  <= '0;
+      written_ahead_q    <= '0;
       fill_write_order_q <= 1'b0;
       mark_overtaken_q   <= 1'b0;
     end else begin
       fill_write_order_q <= 1'b0;
-      mark_overtaken_q   <= 1'b0;
+      mark_overtaken_q <= 1'b0;
+      carried_pending_q <= carried_queued + 3'(fill_end && fill_end_carried);
+      written_ahead_q <= written_ahead_q + 4'(rng_fch_fill_written) - 4'(carried_left);
       if (index_wr_valid && index_wr_fill) begin
         if (fill_pending_q.size() == 0 || fill_pending_q[0] != index_wr_pos) begin
           fill_write_order_q <= 1'b1;
         end
         if (fill_pending_q.size() != 0) void'(fill_pending_q.pop_front());
+        if (fill_carried_q.size() != 0) void'(fill_carried_q.pop_front());
       end
       foreach (fill_pending_q[i]) begin
         if ((mark_taken && fill_pending_q[i] == mark_pos)
@@ -210,6 +236,7 @@ module bdn_fetch_check
         mark_overtaken_q <= 1'b1;
       end
       if (fill_end) fill_pending_q.push_back(fill_end_pos);
+      if (fill_end) fill_carried_q.push_back(fill_end_carried);
     end
   end
 

@@ -9,7 +9,6 @@ module bdn_fetch_tb;
 
   localparam int WIDTH = 8;
   localparam int MAX_HEIGHT = 320;
-  localparam int TIMEOUT = 1500;
   localparam logic [TAG_W-1:0] REF_TAG = 8'h5a;
 
   localparam int ID_BITS = DRAM_ID_W;
@@ -25,6 +24,8 @@ module bdn_fetch_tb;
     bit near_timeout;
     bit replay;
     bit echo;
+    int hold;
+    longint resume;
   } response_t;
 
   typedef struct {
@@ -56,6 +57,13 @@ module bdn_fetch_tb;
   int jobs;
   int abort_at;
   int errors = 0;
+  int read_timeout = timeout_plusarg();
+
+  function automatic int timeout_plusarg();
+    int value;
+    if ($value$plusargs("timeout=%d", value)) return value;
+    return 1500;
+  endfunction
 
   always #1 clk = !clk;
 
@@ -296,7 +304,7 @@ module bdn_fetch_tb;
     if (header_error(plane, row) || header_drop(plane, row)) return CAUSE_HEADER_READ;
     if (make_header(plane, row, col).mode == MODE_INVALID) return CAUSE_HEADER;
     if (data_error(plane, row, col)) return CAUSE_READ_ERROR;
-    if (data_drop(plane, row, col)) return CAUSE_READ_TIMEOUT;
+    if (data_drop(plane, row, col) || burst_lost_tile[plane][row][col]) return CAUSE_READ_TIMEOUT;
     return CAUSE_NONE;
   endfunction
 
@@ -323,8 +331,8 @@ module bdn_fetch_tb;
     job_desc.trailing_rows[1] = 7'd1;
     if (!$value$plusargs("luma_sectors=%d", luma_sectors)) luma_sectors = 96;
     job_desc.luma_sectors = (SECTOR_W + 1)'(luma_sectors);
-    job_desc.read_timeout = TIMEOUT_W'(TIMEOUT);
-    job_desc.write_timeout = TIMEOUT_W'(TIMEOUT);
+    job_desc.read_timeout = TIMEOUT_W'(read_timeout);
+    job_desc.write_timeout = TIMEOUT_W'(read_timeout);
     job_active = 1'b0;
     job_start = 1'b0;
     job_drain = 1'b0;
@@ -769,11 +777,17 @@ module bdn_fetch_tb;
       // count, and the head written at once or after one refusal. Loads see a
       // word only once it is written, and each last word gives a written pulse
       // in the next cycle.
+      // In the sweep every word is written at once, so that the lookup's
+      // distance from the index write depends on the sweep cycle alone.
       model_fill_written <= 1'b0;
       if (model_fill_queue.size() != 0) begin
-        if (model_fill_waited || chance(85)) begin
+        if (burst_count > 0 ? burst_ring_write() : (sweep_at >= 0 || model_fill_waited || chance(
+                85
+            ))) begin
           fill_word_t word;
           word = model_fill_queue.pop_front();
+          if (burst_held > 0 && word.last && burst_word_tile(word) == burst_held_pos[0])
+            burst_d1_written = cycle;
           ring_words[ring_word(word.plane, word.sector, word.index)] = word.data;
           model_fill_written <= word.last;
           model_fill_waited = 1'b0;
@@ -1004,6 +1018,153 @@ module bdn_fetch_tb;
     replay_open = $test$plusargs("replay_open");
   end
 
+  // Fill end bursts. With +burst=N the first N record reads accepted in N
+  // consecutive cycles never get a response, so their trackers time out back
+  // to back (T1 to TN). The responses of the next two records read at least
+  // eight cycles later (D1 and D2) are held, and D1's last two beats are sent
+  // so that its fill ends in the cycle before T1's and D2's fill ends just
+  // after TN's. The codec waits until D2's read is out, reads D2's tile twice
+  // so both reads merge onto the fill, and waits again until the tile is
+  // written. +burst_shift moves the held beats by that many cycles.
+  //
+  // The ring model writes every fill word one cycle late, as long as the
+  // ring may hold a word behind loads, so D1's pulse comes 4 cycles after its
+  // fill end. With +burst_delay=K it writes D2's last word instead so that
+  // D2's pulse comes K cycles after D1's. K of 4 and 5 is slower than the
+  // ring, and only makes D2 wait at the head.
+  function automatic int burst_plusarg(string name);
+    int value;
+    if ($value$plusargs({name, "=%d"}, value)) return value;
+    return 0;
+  endfunction
+
+  int burst_count = burst_plusarg("burst");
+  int burst_delay = burst_plusarg("burst_delay");
+  int burst_shift = burst_plusarg("burst_shift");
+  bit burst_lost_tile[2][MAX_HEIGHT][WIDTH];
+  tile_pos_t burst_run[$];
+  logic [ID_BITS-1:0] burst_run_id[$];
+  longint burst_run_last = -1;
+  longint burst_first_ar = -1;
+  longint burst_resume = -1;
+  tile_pos_t burst_lost[$];
+  tile_pos_t burst_held_pos[2];
+  int burst_held = 0;
+  longint burst_d1_written = -1;
+
+  initial begin
+    if (burst_count > 8) begin
+      fail("+burst takes at most 8 reads");
+      burst_count = 8;
+    end
+  end
+
+  function automatic bit burst_forming();
+    return burst_count > 0 && burst_first_ar < 0;
+  endfunction
+
+  // Only the held beats go out around the burst
+  function automatic bit burst_window();
+    return burst_resume >= 0 && cycle >= burst_resume - 20 && cycle < burst_resume + 40;
+  endfunction
+
+  function automatic bit record_tile(logic [DRAM_ADDR_W-1:0] addr, output tile_pos_t pos);
+    pos = '0;
+    for (int p = 0; p < 2; p++) begin
+      logic [DRAM_ADDR_W-1:0] base;
+      logic [DRAM_ADDR_W-1:0] offset;
+      base   = {job_desc.reference_data_base[p], 12'h000};
+      offset = addr - base;
+      if (addr >= base && offset < 40'h80_0000) begin
+        pos = '{plane: p[0], row: ROW_W'(offset[22:14]), col: COL_W'(offset[13:8])};
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic tile_pos_t burst_word_tile(fill_word_t word);
+    return
+    '{plane: word.data[120], row: ROW_W'(word.data[119:104]), col: COL_W'(word.data[103:88])}
+    ;
+  endfunction
+
+  task automatic burst_read(inout response_t response, output bit drop);
+    tile_pos_t pos;
+    drop = 1'b0;
+    if (!record_tile(response.addr, pos)) return;
+    if (burst_lost_tile[pos.plane][pos.row][pos.col]) begin
+      drop = 1'b1;
+      return;
+    end
+    if (expected_cause(pos.plane, pos.row, pos.col) != CAUSE_NONE || marked_tile(pos)) begin
+      if (burst_first_ar < 0) begin
+        burst_run.delete();
+        burst_run_id.delete();
+      end
+      return;
+    end
+    if (burst_first_ar < 0) begin
+      if (burst_run.size() != 0 && cycle != burst_run_last + 1) begin
+        burst_run.delete();
+        burst_run_id.delete();
+      end
+      burst_run.push_back(pos);
+      burst_run_id.push_back(response.id);
+      burst_run_last = cycle;
+      if (burst_run.size() == burst_count) begin
+        burst_first_ar = cycle - burst_count + 1;
+        burst_resume = burst_first_ar + read_timeout - 2 + burst_shift;
+        burst_lost = burst_run;
+        foreach (burst_run[k])
+        burst_lost_tile[burst_run[k].plane][burst_run[k].row][burst_run[k].col] = 1'b1;
+
+        // The earlier reads of the run are taken back before their first beat
+        foreach (burst_run_id[k]) begin
+          for (int i = responses.size() - 1; i >= 0; i--) begin
+            if (responses[i].id == burst_run_id[k] && !responses[i].replay) begin
+              if (responses[i].sent != 0 || (presenting && present_index == i))
+                fail("burst read answered before the burst was complete");
+              if (presenting && present_index > i) present_index--;
+              responses.delete(i);
+            end
+          end
+        end
+        drop = 1'b1;
+      end
+    end else if (burst_held < 2 && cycle >= burst_first_ar + burst_count + 8) begin
+      if (burst_held == 0) begin
+        response.hold   = response.len - 2;
+        response.due    = burst_resume - 60;
+        response.resume = burst_resume;
+      end else begin
+        response.hold   = response.len - 1;
+        response.due    = burst_resume - 45;
+        response.resume = burst_resume + 2;
+      end
+      burst_held_pos[burst_held] = pos;
+      burst_held++;
+      if (burst_held == 2) begin
+        requests.push_front(pos);
+        requests.push_front(pos);
+        request_count = requests.size();
+        request_limit += 2;
+        request_gate = 2;
+      end
+    end
+  endtask
+
+  // Every word is held once, D2's last word as +burst_delay asks
+  function automatic bit burst_ring_write();
+    fill_word_t head;
+    head = model_fill_queue[0];
+    if (burst_delay > 0 && head.last && burst_held == 2 && burst_word_tile(
+            head
+        ) == burst_held_pos[1])
+      return burst_d1_written >= 0 && cycle >= burst_d1_written + burst_delay;
+    return model_fill_waited;
+  endfunction
+
   function automatic void mark_edge(logic [DRAM_ADDR_W-1:0] addr);
     logic [DRAM_ADDR_W-1:0] offset;
     for (int p = 0; p < 2; p++) begin
@@ -1064,6 +1225,7 @@ module bdn_fetch_tb;
         response_t response;
         bit error;
         bit drop;
+        bit burst_drop;
         if (m_axi_arsize != AXI_SIZE_16 || m_axi_arburst != AXI_BURST_INCR)
           fail("AR size or burst");
         if ($test$plusargs("trace"))
@@ -1083,7 +1245,9 @@ module bdn_fetch_tb;
             late: drop,
             near_timeout: 1'b0,
             replay: 1'b0,
-            echo: 1'b0
+            echo: 1'b0,
+            hold: int'(m_axi_arlen) + 1,
+            resume: 0
         };
         ar_count++;
         foreach (responses[i]) begin
@@ -1091,20 +1255,23 @@ module bdn_fetch_tb;
             echoes_across++;
         end
         if (drop) begin
-          response.due = cycle + TIMEOUT + 40 + ($urandom % 40);
+          response.due = cycle + read_timeout + 40 + ($urandom % 40);
           late_count++;
         end else if (edge_mode && chance(10)) begin
           int offset;
           offset = int'($urandom % 25) - 12;
-          response.due = cycle + TIMEOUT + offset;
+          response.due = cycle + read_timeout + offset;
           response.near_timeout = 1'b1;
           mark_edge(m_axi_araddr);
           if (offset < 0) edge_early++;
           else edge_late++;
         end
+        burst_drop = 1'b0;
+        if (burst_count > 0) burst_read(response, burst_drop);
+
         // A lost response never comes back, so its tracker leaves quarantine
         // by the second timeout
-        if (!(drop && $test$plusargs("lost"))) responses.push_back(response);
+        if (!(drop && $test$plusargs("lost")) && !burst_drop) responses.push_back(response);
       end
       // Duplicate of the pending ID's last response, sent ahead of its AR
       if (m_axi_arvalid && !m_axi_arready && !replay_active && replays_sent < replay_budget
@@ -1127,7 +1294,10 @@ module bdn_fetch_tb;
           );
       end
       if (echo_waiting) m_axi_arready <= 1'b0;
-      else m_axi_arready <= chance(80) && (!replay_active || (replay_open && replay_started));
+      else
+        m_axi_arready <= (burst_forming() || chance(
+            80
+        )) && (!replay_active || (replay_open && replay_started));
 
       if (m_axi_rvalid && m_axi_rready) begin
         presenting = 1'b0;
@@ -1169,13 +1339,17 @@ module bdn_fetch_tb;
           if (replay_open || echo_budget > 0)
             for (int j = 0; j < i; j++)
             if (responses[j].id == responses[i].id) older_same_id = 1'b1;
-          if (responses[i].due <= cycle && !older_same_id) eligible.push_back(i);
+          if (responses[i].due <= cycle && !older_same_id
+              && !(responses[i].sent >= responses[i].hold && cycle < responses[i].resume)
+              && !(burst_window() && responses[i].resume == 0))
+            eligible.push_back(i);
         end
         m_axi_rvalid <= 1'b0;
-        if (eligible.size() != 0 && (echo_waiting || chance(85))) begin
+        if (eligible.size() != 0 && (echo_waiting || burst_window() || chance(85))) begin
           bit error;
           bit drop;
-          present_index = echo_waiting ? 0 : eligible[$urandom%eligible.size()];
+          present_index = echo_waiting ? 0 : burst_window() ? eligible[0]
+              : eligible[$urandom%eligible.size()];
           if ($test$plusargs("trace"))
             $display(
                 "%0d R pick %0d of %0d id %h addr %h sent %0d",
@@ -1333,7 +1507,7 @@ module bdn_fetch_tb;
       if (fch_job_fault_valid && job_fch_fault_ready) faults.push_back(fch_job_fault);
       if (fch_job_stale) stale_count++;
     end
-    job_fch_fault_ready <= chance(50);
+    job_fch_fault_ready <= burst_count > 0 || chance(50);
   end
 
   // Rows being freed have no ring load outstanding, and dispatch goes on
@@ -1655,7 +1829,7 @@ module bdn_fetch_tb;
   endtask
 
   initial begin
-    request_gate = (pause_mode || sweep_at >= 0) ? 0 : 32'h7fff_ffff;
+    request_gate = (pause_mode || sweep_at >= 0 || burst_count > 0) ? 0 : 32'h7fff_ffff;
     if (pause_mode) begin
       wait (job_active);
       repeat (PAUSE_CYCLES) @(posedge clk);
@@ -1815,6 +1989,165 @@ module bdn_fetch_tb;
       fail("sweep mark not written after the fill end");
   endtask
 
+  // Burst checks. F is the cycle D1's fill end is pushed. The fill ends are
+  // expected to leave the queue in order, D1 with its pulse, each timeout as
+  // soon as it is at the head and D2 with its pulse or, when that came while
+  // a timeout was at the head, as soon as D2 is at the head. The index writes
+  // follow in the same order, and both reads of D2's tile are released by it.
+  longint burst_d1_push = -1;
+  longint burst_d2_push = -1;
+  longint burst_t_push[8] = '{default: -1};
+  longint burst_d1_pulse = -1;
+  longint burst_d2_pulse = -1;
+  longint burst_d2_leave = -1;
+  longint burst_x_written = -1;
+  string burst_d2_head = "none";
+  int burst_peak = 0;
+  int burst_full_pushes = 0;
+  tile_pos_t burst_write_pos[$];
+  index_entry_t burst_write_entry[$];
+  string burst_x_class[$];
+  longint burst_x_dispatch[$];
+
+  function automatic string burst_name(tile_pos_t pos);
+    if (pos == burst_held_pos[0]) return "D1";
+    if (pos == burst_held_pos[1]) return "D2";
+    foreach (burst_lost[i]) if (pos == burst_lost[i]) return $sformatf("T%0d", i + 1);
+    return "other";
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && burst_count > 0 && burst_held == 2) begin
+      if (u_dut.fill_end) begin
+        string name;
+        if ($countones(u_dut.fill_end_valid_q) > burst_peak)
+          burst_peak = $countones(u_dut.fill_end_valid_q);
+        if (u_dut.fill_end_valid_q[u_dut.fill_end_tail_q]) burst_full_pushes++;
+        name = burst_name(u_dut.tracker_event.pos);
+        if (name == "D1") burst_d1_push = cycle;
+        else if (name == "D2") burst_d2_push = cycle;
+        else if (name != "other") begin
+          int t;
+          t = name.substr(1, name.len() - 1).atoi() - 1;
+          if (t < 8) burst_t_push[t] = cycle;
+        end
+      end
+      if (rng_fch_fill_written && burst_d1_push >= 0) begin
+        if (burst_d1_pulse < 0) begin
+          burst_d1_pulse = cycle;
+        end else if (burst_d2_pulse < 0) begin
+          burst_d2_pulse = cycle;
+          burst_d2_head = u_dut.fill_end_valid_q[u_dut.fill_end_head_q] ?
+              burst_name(u_dut.fill_end_head.pos) : "empty";
+        end
+      end
+      if (u_dut.fill_end_ready && u_dut.fill_end_head.pos == burst_held_pos[1]
+          && burst_d2_leave < 0)
+        burst_d2_leave = cycle;
+      if (fch_rng_index_wr_valid && !fch_rng_index_wr_walk && burst_name(
+              fch_rng_index_wr_pos
+          ) != "other") begin
+        burst_write_pos.push_back(fch_rng_index_wr_pos);
+        burst_write_entry.push_back(fch_rng_index_wr_entry);
+        if (fch_rng_index_wr_pos == burst_held_pos[1] && burst_x_written < 0)
+          burst_x_written = cycle;
+      end
+      if (u_dut.lookup_queue_valid && u_dut.lookup_queue_entry.pos == burst_held_pos[1]) begin
+        queue_entry_t entry;
+        entry = u_dut.lookup_queue_entry;
+        if (entry.source == SOURCE_RING) burst_x_class.push_back(entry.wait_fill ? "merge" : "hit");
+        else if (entry.source == SOURCE_MISS) burst_x_class.push_back("miss");
+        else burst_x_class.push_back("conceal");
+      end
+      for (int d = 0; d < 2; d++) begin
+        if (fch_dcp_valid[d] && dcp_fch_ready[d] && fch_dcp_dispatch[d].pos == burst_held_pos[1])
+          burst_x_dispatch.push_back(cycle);
+      end
+    end
+  end
+
+  // The codec goes on once D2's tile is written, or gives up after 500
+  // cycles so that the run ends and reports
+  initial begin
+    if (burst_count > 0) begin
+      wait (burst_resume >= 0);
+      while (burst_x_written < 0 && cycle < burst_resume + 500) @(posedge clk);
+      repeat (20) @(posedge clk);
+      request_gate = 32'h7fff_ffff;
+    end
+  end
+
+  function automatic string burst_at(longint at);
+    if (at < 0) return "never";
+    return $sformatf("F+%0d", at - burst_d1_push);
+  endfunction
+
+  task automatic check_burst();
+    longint base;
+    longint leave;
+    string  order;
+    string  expected;
+    if (burst_count == 0) return;
+    base  = burst_d1_push;
+    order = "";
+    foreach (burst_write_pos[i]) order = {order, " ", burst_name(burst_write_pos[i])};
+    $display(
+        "burst: D1 fill end at F, timeouts at %s..%s, D2 at %s; pulses at %s and %s (D2 pulse with %s at the head); D2 leaves at %s, index write at %s; index writes%s",
+        burst_at(burst_t_push[0]), burst_at(burst_t_push[burst_count-1]), burst_at(burst_d2_push),
+        burst_at(burst_d1_pulse), burst_at(burst_d2_pulse), burst_d2_head, burst_at(burst_d2_leave
+        ), burst_at(burst_x_written), order);
+    $display("burst: queue peak %0d entries, %0d pushes into a full queue; D2 tile lookups%s",
+             burst_peak, burst_full_pushes, {
+             " ", burst_x_class.size() != 0 ? burst_x_class[0] : "none",
+             burst_x_class.size() > 1 ? {" ", burst_x_class[1]} : ""});
+    if (burst_first_ar < 0 || burst_held != 2 || burst_d1_push < 0) begin
+      fail("burst never formed");
+      return;
+    end
+
+    // The arrangement the case is for
+    for (int i = 0; i < burst_count; i++) begin
+      if (burst_t_push[i] != base + i + 1)
+        fail($sformatf("burst arrangement not reached: T%0d at %s", i + 1, burst_at(burst_t_push[i])
+             ));
+    end
+    if (burst_d1_pulse != base + 4)
+      fail($sformatf("burst arrangement not reached: D1 pulse at %s", burst_at(burst_d1_pulse)));
+    if (burst_delay > 0 && burst_d2_pulse != burst_d1_pulse + burst_delay)
+      fail($sformatf("burst arrangement not reached: D2 pulse at %s", burst_at(burst_d2_pulse)));
+
+    // D2 leaves with its pulse or at the head, whichever is later
+    leave = burst_d1_pulse + burst_count + 1;
+    if (burst_d2_pulse > leave) leave = burst_d2_pulse;
+    if (burst_d2_leave != leave)
+      fail(
+          $sformatf(
+          "D2 left the fill end queue at %s, expected %s", burst_at(burst_d2_leave), burst_at(leave)
+          ));
+    if (burst_x_written != burst_d2_leave + 1 || burst_d2_leave < 0)
+      fail("D2 index write not in the cycle after it left the queue");
+    expected = " D1";
+    for (int i = 0; i < burst_count; i++) expected = {expected, $sformatf(" T%0d", i + 1)};
+    expected = {expected, " D2"};
+    if (order != expected) fail($sformatf("burst index writes%s, expected%s", order, expected));
+    foreach (burst_write_pos[i]) begin
+      string name;
+      name = burst_name(burst_write_pos[i]);
+      if (name[0] == "T" && (burst_write_entry[i].state != ENTRY_FAULTED
+                             || burst_write_entry[i].cause != CAUSE_READ_TIMEOUT))
+        fail($sformatf("burst %s index entry not faulted by its timeout", name));
+      if (name[0] == "D" && burst_write_entry[i].state != ENTRY_PRESENT)
+        fail($sformatf("burst %s index entry not present", name));
+    end
+
+    // Both reads of D2's tile merge and are released by its fill end
+    if (burst_x_class.size() < 2 || burst_x_class[0] != "merge" || burst_x_class[1] != "merge")
+      fail("D2 tile reads did not both merge onto its fill");
+    if (burst_x_dispatch.size() < 2) fail("D2 tile reads not both dispatched");
+    foreach (burst_x_dispatch[i])
+      if (burst_x_dispatch[i] <= burst_x_written) fail("D2 tile dispatched before its index write");
+  endtask
+
   // Read ends, and idle held from the end of each drain
   bit settled = 1'b0;
   int idle_drops = 0;
@@ -1880,7 +2213,7 @@ module bdn_fetch_tb;
   // Jobs, drain and final checks
   initial begin
     longint limit;
-    limit = 400000;
+    limit = burst_count > 0 ? 40000 : 400000;
     wait (job_active);
     for (int job = 0; job < jobs; job++) begin
       if (job > 0) begin
@@ -1948,6 +2281,7 @@ module bdn_fetch_tb;
     end
     check_verify_reads();
     check_sweep();
+    check_burst();
     foreach (faults[i]) begin
       fault_cause_e cause;
       if (verify_tile(faults[i].pos)) continue;

@@ -150,4 +150,27 @@ for kind in plain mark verify; do
   done
 done
 
+# Fill end bursts. D1's fill end, N timeouts back to back, then D2's fill end,
+# with the ring model holding D1's last word as long as the ring may. With
+# +burst_delay=K, D2's pulse comes K cycles after D1's, so that it arrives
+# while T1 or T2 is at the head of the fill end queue, or later.
+heads=""
+for k in 1 2 3 4 5; do
+  run "burst_pulse_k$k" +seed=$((60 + k)) +rate=20 +burst=2 +burst_delay=$k
+  heads="$heads $(sed -n 's/^burst: .*(D2 pulse with \([A-Za-z0-9]*\) at the head).*/\1/p' \
+    "$build/burst_pulse_k$k.log")"
+done
+for head in T1 T2; do
+  if [[ " $heads " != *" $head "* ]]; then
+    echo "FAIL  burst sweep never sent D2's pulse while $head was at the head"
+    failed=1
+  fi
+done
+
+# Three or more timeouts behind D1, so four fill ends are queued when the next
+# one is pushed
+for n in 3 4 6; do
+  run "burst_full_n$n" +seed=$((70 + n)) +rate=20 +burst=$n
+done
+
 exit $failed
