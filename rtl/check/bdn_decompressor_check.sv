@@ -189,6 +189,66 @@ module bdn_decompressor_check
         "tile not reconstructed within %0d cycles of its take or the last hold", TILE_CYCLES_MAX
     );
 
+  // Dispatch to last beat. A dispatch is timed from its handshake to the last
+  // beat of its tile, and every cycle in which a load waited for a quad, or
+  // the output held a beat, raises the limit by one. One dispatch is timed at
+  // a time, and the tiles ahead of it in the output are counted down first.
+  // The property is the one of dv/formal/decompressor_unit, which bounds it at
+  // 4x2. The 32x4 limit is not proved, and sits well above the 65 cycles seen
+  // in the unit bench.
+  localparam int unsigned DISPATCH_CYCLES_MAX = 96;
+
+  logic       dispatch_fire;
+  logic       dispatch_load;
+  logic       record_word_valid;
+  logic       record_word_last;
+  logic       last_beat;
+  logic       unit_held;
+  logic       load_open_q;
+  logic [3:0] dispatches_open_q;
+  logic       dispatch_timing_q;
+  logic [3:0] dispatch_ahead_q;
+  logic [7:0] dispatch_count_q;
+
+  assign dispatch_fire = fch_dcp_valid && dcp_fch_ready;
+  assign dispatch_load = dispatch_fire && !fch_dcp_dispatch.shared &&
+                         fch_dcp_dispatch.source != SOURCE_CONCEAL;
+  assign record_word_valid = rng_dcp_word_valid || fch_dcp_word_valid;
+  assign record_word_last = rng_dcp_word_valid ? rng_dcp_word.last : fch_dcp_word.last;
+  assign last_beat = dcp_apt_valid && apt_dcp_ready && dcp_apt_beat.last;
+  assign unit_held = (load_open_q && !record_word_valid) || (dcp_apt_valid && !apt_dcp_ready);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_open_q       <= 1'b0;
+      dispatches_open_q <= '0;
+      dispatch_timing_q <= 1'b0;
+      dispatch_ahead_q  <= '0;
+      dispatch_count_q  <= '0;
+    end else begin
+      if (dispatch_load) load_open_q <= 1'b1;
+      else if (record_word_valid && record_word_last) load_open_q <= 1'b0;
+      dispatches_open_q <= dispatches_open_q + 4'(dispatch_fire) - 4'(last_beat);
+      if (dispatch_timing_q) begin
+        if (last_beat && dispatch_ahead_q == '0) dispatch_timing_q <= 1'b0;
+        if (last_beat) dispatch_ahead_q <= dispatch_ahead_q - 1'b1;
+        if (!unit_held && dispatch_count_q != '1) dispatch_count_q <= dispatch_count_q + 1'b1;
+      end else if (dispatch_fire) begin
+        dispatch_timing_q <= 1'b1;
+        dispatch_ahead_q  <= dispatches_open_q - 4'(last_beat);
+        dispatch_count_q  <= 8'd1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dispatch_timing_q |-> dispatch_count_q <= 8'(DISPATCH_CYCLES_MAX))
+  else
+    $error(
+        "last beat not out within %0d cycles of the dispatch and the holds since",
+        DISPATCH_CYCLES_MAX
+    );
+
   // Record checks redone here from the format rules, on the record as the
   // load delivered it. A CRC fault or a verify request is only raised for a
   // record that fails them, so an intact record raises none of the two.
