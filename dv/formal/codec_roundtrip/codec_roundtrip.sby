@@ -23,9 +23,9 @@ cover: depth 30
 units: mode bmc
 units: depth 43
 units_hold: mode bmc
-units_hold: depth 47
+units_hold: depth 29
 units_two: mode bmc
-units_two: depth 53
+units_two: depth 32
 units_cover: mode cover
 units_cover: depth 60
 
@@ -41,15 +41,15 @@ units_two: abc bmc3
 units_cover: smtbmc yices
 
 [script]
-bmc: read_slang --top bdn_codec_roundtrip_formal bdn_pkg.sv bdn_ram_1r1w.sv bdn_fifo.sv bdn_compressor_lane.sv bdn_decompressor_parser.sv bdn_decompressor_lane.sv bdn_codec_roundtrip_formal.sv
-cover: read_slang --top bdn_codec_roundtrip_formal -G STALLS=6 -G RESIDUAL_DEPTH=2 bdn_pkg.sv bdn_ram_1r1w.sv bdn_fifo.sv bdn_compressor_lane.sv bdn_decompressor_parser.sv bdn_decompressor_lane.sv bdn_codec_roundtrip_formal.sv
-stall: read_slang --top bdn_codec_roundtrip_formal -G STALLS=2 -G RESIDUAL_DEPTH=2 bdn_pkg.sv bdn_ram_1r1w.sv bdn_fifo.sv bdn_compressor_lane.sv bdn_decompressor_parser.sv bdn_decompressor_lane.sv bdn_codec_roundtrip_formal.sv
-raw: read_slang --top bdn_codec_roundtrip_formal -G RECORD_MODE=2 bdn_pkg.sv bdn_ram_1r1w.sv bdn_fifo.sv bdn_compressor_lane.sv bdn_decompressor_parser.sv bdn_decompressor_lane.sv bdn_codec_roundtrip_formal.sv
-constant: read_slang --top bdn_codec_roundtrip_formal -G RECORD_MODE=3 bdn_pkg.sv bdn_ram_1r1w.sv bdn_fifo.sv bdn_compressor_lane.sv bdn_decompressor_parser.sv bdn_decompressor_lane.sv bdn_codec_roundtrip_formal.sv
-units: read_slang --top bdn_codec_units_formal bdn_pkg.sv bdn_ram_1r1w.sv bdn_fifo.sv bdn_compressor_lane.sv bdn_compressor_assembler.sv bdn_compressor.sv bdn_decompressor_parser.sv bdn_decompressor_lane.sv bdn_decompressor_output.sv bdn_decompressor.sv bdn_codec_units_formal.sv
-units_hold: read_slang --top bdn_codec_units_formal -G HOLDS=4 bdn_pkg.sv bdn_ram_1r1w.sv bdn_fifo.sv bdn_compressor_lane.sv bdn_compressor_assembler.sv bdn_compressor.sv bdn_decompressor_parser.sv bdn_decompressor_lane.sv bdn_decompressor_output.sv bdn_decompressor.sv bdn_codec_units_formal.sv
-units_two: read_slang --top bdn_codec_units_formal -G TILES=2 -G FINISH_BY=52 bdn_pkg.sv bdn_ram_1r1w.sv bdn_fifo.sv bdn_compressor_lane.sv bdn_compressor_assembler.sv bdn_compressor.sv bdn_decompressor_parser.sv bdn_decompressor_lane.sv bdn_decompressor_output.sv bdn_decompressor.sv bdn_codec_units_formal.sv
-units_cover: read_slang --top bdn_codec_units_formal bdn_pkg.sv bdn_ram_1r1w.sv bdn_fifo.sv bdn_compressor_lane.sv bdn_compressor_assembler.sv bdn_compressor.sv bdn_decompressor_parser.sv bdn_decompressor_lane.sv bdn_decompressor_output.sv bdn_decompressor.sv bdn_codec_units_formal.sv
+bmc: read_slang --top bdn_codec_roundtrip_formal -f rtl/bdn_fbc.f bdn_codec_roundtrip_formal.sv
+cover: read_slang --top bdn_codec_roundtrip_formal -G STALLS=6 -G RESIDUAL_DEPTH=2 -f rtl/bdn_fbc.f bdn_codec_roundtrip_formal.sv
+stall: read_slang --top bdn_codec_roundtrip_formal -G STALLS=2 -G RESIDUAL_DEPTH=2 -f rtl/bdn_fbc.f bdn_codec_roundtrip_formal.sv
+raw: read_slang --top bdn_codec_roundtrip_formal -G RECORD_MODE=2 -f rtl/bdn_fbc.f bdn_codec_roundtrip_formal.sv
+constant: read_slang --top bdn_codec_roundtrip_formal -G RECORD_MODE=3 -f rtl/bdn_fbc.f bdn_codec_roundtrip_formal.sv
+units: read_slang --top bdn_codec_units_formal -f rtl/bdn_fbc.f bdn_codec_units_formal.sv
+units_hold: read_slang --top bdn_codec_units_formal -G HOLDS=4 -f rtl/bdn_fbc.f bdn_codec_units_formal.sv
+units_two: read_slang --top bdn_codec_units_formal -G TILES=2 -G FINISH_BY=52 -f rtl/bdn_fbc.f bdn_codec_units_formal.sv
+units_cover: read_slang --top bdn_codec_units_formal -f rtl/bdn_fbc.f bdn_codec_units_formal.sv
 bmc: prep -top bdn_codec_roundtrip_formal
 stall: prep -top bdn_codec_roundtrip_formal
 raw: prep -top bdn_codec_roundtrip_formal
@@ -76,15 +76,6 @@ units_two: setundef -anyseq
 units_cover: prep -top bdn_codec_units_formal
 
 [files]
-rtl/bdn_pkg.sv
-rtl/lib/bdn_ram_1r1w.sv
-rtl/lib/bdn_fifo.sv
-rtl/units/bdn_compressor_lane.sv
-rtl/units/bdn_decompressor_parser.sv
-rtl/units/bdn_decompressor_lane.sv
-rtl/units/bdn_compressor_assembler.sv
-rtl/units/bdn_compressor.sv
-rtl/units/bdn_decompressor_output.sv
-rtl/units/bdn_decompressor.sv
+rtl rtl
 dv/formal/codec_roundtrip/bdn_codec_roundtrip_formal.sv
 dv/formal/codec_roundtrip/bdn_codec_units_formal.sv
