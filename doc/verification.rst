@@ -366,18 +366,27 @@ decoded by a given cycle.
 Task            Tiles and holds                      Depth  Decoded by
 ==============  ===================================  =====  ==========
 ``units``       One tile from reset                  43     cycle 42
-``units_hold``  One tile, up to 4 cycles of holds    47     cycle 46
-``units_two``   Two tiles back to back               53     cycle 52
+``units_hold``  One tile, up to 4 cycles of holds    29     cycle 46
+``units_two``   Two tiles back to back               33     cycle 52
 ==============  ===================================  =====  ==========
 
 The cycle in the last column is the latest at which the harness accepts the
 last beat of the last tile, and it was found by simulating the harness with
-random tiles. A depth one step past it takes in the whole encode and decode.
+random tiles. A depth one step past it takes in the whole encode and decode,
+and only ``units`` goes that far. The other two stop at the depth that
+``abc bmc3`` passes in about a quarter of an hour, so they hold for the first
+29 and 33 cycles after reset only and never reach the decode deadline. From
+step 27 on, every step took several times as long as the one before it (in a
+trial run with holds, step 27 took 5 minutes and step 28 another 13).
+Leaving the upper two sample bits at zero, or dropping the intermediate step
+assertions, did not change that much in trial runs.
+
 In ``units_hold`` the input, the write engine's ready, the record load and the
 output ready may each pause at will, 4 cycles at most in all. In
 ``units_two`` the second tile enters the compressor right behind the first,
 so it is in the lanes while the first is in the assembler, and its record is
-dispatched while the first tile's beats are still leaving.
+dispatched while the first tile's beats are still leaving. The cut run takes
+in only the first 33 cycles of this.
 
 These tasks run on ``abc bmc3``, which went much further in the same time
 than ``smtbmc`` with Bitwuzla. The netlist is lowered to gates first and every
@@ -472,6 +481,45 @@ Without holds the harness never runs a record load, while the decompressor
 loads every tile's record before it parses it, and that load holds the unit.
 The checker therefore has one limit, from the take or the last hold, which is
 the 32x4 bound with holds, 28 cycles.
+
+The harness in ``dv/formal/decompressor_unit`` runs ``bdn_decompressor``
+itself, built at 4x2 with the depths and Rice constants of the round trip, so
+the tile issue, the wavefront, the output queue and the record load are the
+RTL's own. Dispatches, record words and the ready inputs of the fault, verify
+and output ports are free, under the handshake rules of the interface. A
+dispatch that waits for ready stays as it is. A decoded dispatch carries 1 to
+6 sectors, and its quads come in order on the port of its source, as many as
+its sectors fill, each in any cycle the source likes. Record words, ECC flags,
+header fields, the source and the job are free otherwise, so records may be
+corrupt and faults, marks and verify requests occur.
+
+The harness times one dispatch, chosen freely, from its handshake to the last
+beat of its tile, after the beats of the tiles ahead of it in the output. A
+cycle in which a load waits for its next quad, or in which the output holds a
+beat, raises the limit by one, so a hold of any length is allowed. It asserts
+that at most 30 cycles pass, plus the holds:
+
+==========  =====  =====  ==============  ====================================
+Task        Bound  Depth  Engine          Result
+==========  =====  =====  ==============  ====================================
+``bound``   30     40     ``abc bmc3``    Passes in 21 minutes
+``cover``   12     24     smtbmc, yices   A tile of 12 cycles at step 16
+==========  =====  =====  ==============  ====================================
+
+This is a bounded proof, from reset, and not the full proof that the tile
+issue harness above gives its copy of the control. ``abc pdr`` on the same
+harness had reached frame 33 after 20 minutes without closing, because it
+kept timing out on the bound, and k-induction needs invariants over the
+unit's slot and load state that this harness does not yet state. The cover
+task shows that the harness does time tiles to their last beat. A bounded run
+with the bound set to 10 fails at step 13, and one with the bound set to 20
+showed no failure in 26 steps before it was stopped, so the bound of 30 is
+not known to be tight.
+
+The decompressor's checker times one dispatch at a time the same way and
+fails past 96 cycles plus the holds (``DISPATCH_CYCLES_MAX``). That limit is
+for the 32x4 tile and is not proved. The longest time seen in the unit bench
+was 65 cycles, in its 10-bit reset test.
 
 The read-end harness in ``dv/formal/fetch_tracker`` drives the tracker pool
 (``bdn_fetch_tracker``) through its prefetch, miss and verify request ports
