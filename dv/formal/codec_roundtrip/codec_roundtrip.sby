@@ -23,9 +23,9 @@ cover: depth 30
 units: mode bmc
 units: depth 43
 units_hold: mode bmc
-units_hold: depth 29
+units_hold: depth 30
 units_two: mode bmc
-units_two: depth 32
+units_two: depth 34
 units_cover: mode cover
 units_cover: depth 60
 
