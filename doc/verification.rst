@@ -367,15 +367,15 @@ Task            Tiles and holds                      Depth  Decoded by
 ==============  ===================================  =====  ==========
 ``units``       One tile from reset                  43     cycle 42
 ``units_hold``  One tile, up to 4 cycles of holds    30     cycle 46
-``units_two``   Two tiles back to back               34     cycle 52
+``units_two``   Two tiles back to back               36     cycle 52
 ==============  ===================================  =====  ==========
 
 The cycle in the last column is the latest at which the harness accepts the
 last beat of the last tile, and it was found by simulating the harness with
 random tiles. A depth one step past it takes in the whole encode and decode,
 and only ``units`` goes that far. The other two stop at the depth that
-``abc bmc3`` passes in 10 to 20 minutes, so they hold for the first
-30 and 34 cycles after reset only and never reach the decode deadline. From
+``abc bmc3`` passes in about 20 minutes, so they hold for the first
+30 and 36 cycles after reset only and never reach the decode deadline. From
 step 27 on, each step took several times as long as the one before it (in a
 trial run with holds, step 27 took 5 minutes and step 28 another 13), and
 runs of the same task differed by up to a factor of two. Leaving the upper
@@ -387,7 +387,7 @@ output ready may each pause at will, 4 cycles at most in all. In
 ``units_two`` the second tile enters the compressor right behind the first,
 so it is in the lanes while the first is in the assembler, and its record is
 dispatched while the first tile's beats are still leaving. The cut run takes
-in only the first 34 cycles of this.
+in only the first 36 cycles of this.
 
 These tasks run on ``abc bmc3``, which went much further in the same time
 than ``smtbmc`` with Bitwuzla. The netlist is lowered to gates first and every

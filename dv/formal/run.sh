@@ -22,12 +22,12 @@ export TMPDIR=/tmp
 # tile, which is decoded by cycle 19, and bmc-28 the same tile with up to two
 # stall cycles. The units' round trip (units) decodes its tile by cycle 42.
 # The runs with holds (units_hold) and with two tiles (units_two) stop short
-# of the decode, at the depth that abc bmc3 passes in 10 to 20 minutes. The
+# of the decode, at the depth that abc bmc3 passes in about 20 minutes. The
 # decompressor's dispatch bound (decompressor_unit bound) is bounded as well.
 proofs=(
   "codec_roundtrip units bmc-43 7200 long"
   "codec_roundtrip units_hold bmc-30 5400 long"
-  "codec_roundtrip units_two bmc-34 5400 long"
+  "codec_roundtrip units_two bmc-36 5400 long"
   "decompressor_unit bound bmc-40 5400 long"
   "ring_alloc luma full 1800"
   "ring_alloc chroma full 1500"

@@ -25,7 +25,7 @@ units: depth 43
 units_hold: mode bmc
 units_hold: depth 30
 units_two: mode bmc
-units_two: depth 34
+units_two: depth 36
 units_cover: mode cover
 units_cover: depth 60
 
