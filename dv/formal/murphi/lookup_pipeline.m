@@ -1,23 +1,35 @@
--- The demand lookup pipeline and the fill-end path of one tile, cycle by cycle.
--- The tile starts in flight with its walk write already in the index. Other
--- tiles show up only as words and ends in the queues and as one mark, and
--- their fill traffic stops at the tile's last word, since what comes later
--- queues behind it. Marks of the tile arrive from the cycle its last word is
--- accepted, because a mark only comes from a decode of its ring data.
+-- Demand lookup pipeline and fill-end path of one tile, cycle by cycle
+--
+-- The tile's last fill event goes from the tracker's event register through
+-- the ring's fill queue, bank arbitration and written pulse, the fetch engine's
+-- fill-end queue and pulse counter and the index write register, into the
+-- lookup's forwarding and the dispatch queue's fill done. The tile starts in
+-- flight with its walk write already in the index, so the ring index's walk
+-- register and row slots are left out. Other tiles appear only as words, ends
+-- and one mark, and the tracker loads nothing after the tile's last event,
+-- since later traffic queues behind it and cannot delay it.
+--
+-- A mark of the tile needs a decode of its ring data, which cannot start
+-- before the last beat. We let marks arrive from the cycle that beat enters
+-- the event register, or from the cycle a timeout end fires, which is earlier
+-- than any decode. Also left out are the second mark FIFO (one FIFO takes the
+-- marks of both decompressors), the retirement busy terms, the miss path and
+-- the load engines, whose bank read we put one cycle after dispatch.
 
 const
   REQUESTS: 3;
-  RING_DEPTH: 3;
+  RING_DEPTH: 2;
   END_DEPTH: 4;
   MARK_DEPTH: 2;
 
-  -- A fill end waits in the tracker while the fill-end queue is full. Timeout
-  -- ends carry no word, so the ring queue's depth does not bound them.
-  END_STALL: true;
+  -- The last word reaches its bank at most this many cycles after the ring
+  -- accepts it.
+  BANK_LIMIT: 3;
 
-  -- A mark or verify mark waits while a fill end of its tile is in the
-  -- fill-end queue, so a mark that arrives after a fill's last word is written
-  -- after its fill end. Marks of other tiles do not wait.
+  -- A mark or verify mark waits while the last fill event of its tile is in
+  -- the tracker's event register (offered to the ring or firing) or in the
+  -- fill-end queue, so a mark that arrives after the fill's last beat is
+  -- written after its fill end. Marks of other tiles do not wait.
   MARKS_WAIT: true;
 
   -- Written pulses are counted, because a pulse can arrive while a timeout end
@@ -32,8 +44,17 @@ type
                   EV_OUR_LAST, EV_OUR_FAILED, EV_OUR_TIMEOUT };
   port_e: enum { PORT_IDLE, PORT_FILL_PRESENT, PORT_FILL_FAULTED, PORT_MARK, PORT_VERIFY };
   class_e: enum { HIT, MERGE, CONCEAL };
-  fill_e: enum { FLYING, ACCEPTED, INDEXED, DONE };
+  fill_e: enum { FLYING, HELD, ACCEPTED, INDEXED, DONE };
   mark_e: enum { MARK_NONE, MARK_WAITING, MARK_WRITTEN };
+
+  -- The tracker's step loads an event into its register (LOAD_NONE loads
+  -- nothing) or holds a failed last event while the fault FIFO is full, and
+  -- the marks that reach the fetch engine in a cycle are one of a few sets.
+  -- Both are single choices to keep the clock ruleset small.
+  step_e: enum { LOAD_NONE, LOAD_WORD, LOAD_OTHER_LAST, LOAD_OTHER_TIMEOUT,
+                 LOAD_OUR_LAST, LOAD_OUR_FAILED, LOAD_OUR_TIMEOUT, FAULT_FULL };
+  arrival_e: enum { NO_MARK, OUR_MARK, OUR_VERIFY, OUR_MARK_AND_VERIFY, OTHER_MARK,
+                    OTHER_MARK_AND_OUR_VERIFY };
 
   lookup_t: record
     valid: boolean;
@@ -49,6 +70,10 @@ var
   -- index and bank
   ram: entry_e;
   bank_written: boolean;
+  accept_age: 0..BANK_LIMIT;
+
+  -- tracker event register
+  event_reg: event_e;
 
   -- ring fill queue and written pulse
   ring_count: 0..RING_DEPTH;
@@ -105,6 +130,31 @@ begin
   return e = EV_OTHER_LAST | e = EV_OTHER_TIMEOUT | our_end(e);
 end;
 
+-- Failed last events push a fault record. Another tile's last beat can fail too.
+function needs_fault(e: event_e): boolean;
+begin
+  return e = EV_OTHER_LAST | e = EV_OTHER_TIMEOUT | e = EV_OUR_FAILED | e = EV_OUR_TIMEOUT;
+end;
+
+-- The ring's ready is its fill queue's room from the count flops
+function fires(e: event_e; count: 0..RING_DEPTH; fault_full: boolean): boolean;
+begin
+  return e != EV_NONE & (!has_beat(e) | count < RING_DEPTH) & !(fault_full & needs_fault(e));
+end;
+
+function loaded(t: step_e): event_e;
+begin
+  switch t
+  case LOAD_WORD: return EV_WORD;
+  case LOAD_OTHER_LAST: return EV_OTHER_LAST;
+  case LOAD_OTHER_TIMEOUT: return EV_OTHER_TIMEOUT;
+  case LOAD_OUR_LAST: return EV_OUR_LAST;
+  case LOAD_OUR_FAILED: return EV_OUR_FAILED;
+  case LOAD_OUR_TIMEOUT: return EV_OUR_TIMEOUT;
+  else return EV_NONE;
+  endswitch;
+end;
+
 function end_beat(e: end_e): boolean;
 begin
   return e = OTHER_BEAT | e = OUR_BEAT | e = OUR_FAILED;
@@ -125,6 +175,8 @@ startstate
 begin
   ram := INFLIGHT;
   bank_written := false;
+  undefine accept_age;
+  event_reg := EV_NONE;
   ring_count := 0;
   undefine ring_queue;
   turned_away := false;
@@ -155,34 +207,48 @@ begin
   verify := MARK_NONE;
 end;
 
--- One clock edge. event: the tracker's event in this cycle. conflict: a load
--- wants the bank of the ring queue's head. issue: a lookup of the tile reads
--- the index. our_mark, other_mark, our_verify: marks reaching the fetch.
--- stall: no decompressor takes the dispatch head.
-ruleset event: event_e; conflict: boolean; issue: boolean; our_mark: boolean;
-        other_mark: boolean; our_verify: boolean; stall: boolean do
+-- One clock edge. step: what the tracker does with its event register.
+-- conflict: a load wants the bank of the ring queue's head. issue: a lookup of
+-- the tile reads the index. arrival: marks reaching the fetch engine. stall:
+-- no decompressor takes the dispatch head.
+ruleset step: step_e; conflict: boolean; issue: boolean; arrival: arrival_e;
+        stall: boolean do
+  alias
+    load: loaded(step);
+    fault_full: step = FAULT_FULL;
+    our_mark: arrival = OUR_MARK | arrival = OUR_MARK_AND_VERIFY;
+    our_verify: arrival = OUR_VERIFY | arrival = OUR_MARK_AND_VERIFY |
+                arrival = OTHER_MARK_AND_OUR_VERIFY;
+    other_mark: arrival = OTHER_MARK | arrival = OTHER_MARK_AND_OUR_VERIFY;
+  do
   rule "clock"
-    (event = EV_NONE | fill = FLYING) &
+    (!fault_full | needs_fault(event_reg)) &
+    (load = EV_NONE | (fill = FLYING &
+                       (event_reg = EV_NONE | fires(event_reg, ring_count, fault_full)))) &
     (!conflict | ring_count > 0) &
     (!stall | queue_count > 0) &
-    (!our_end(event) | fill = FLYING) &
-    (!has_beat(event) | ring_count < RING_DEPTH) &
-    (!is_end(event) | !END_STALL | end_count < END_DEPTH) &
     (!issue | issued < REQUESTS) &
-    (!our_mark | (mark = MARK_NONE & (fill != FLYING | our_end(event)))) &
-    (!our_verify | (verify = MARK_NONE & (fill != FLYING | our_end(event)))) &
-    (!other_mark | (!other_mark_used & !our_mark))
+    (!(our_mark | our_verify) |
+     fill = ACCEPTED | fill = INDEXED | fill = DONE |
+     (fill = HELD & (has_beat(event_reg) | fires(event_reg, ring_count, fault_full))) |
+     (our_end(load) & has_beat(load))) &
+    (!our_mark | mark = MARK_NONE) &
+    (!our_verify | verify = MARK_NONE) &
+    (!other_mark | !other_mark_used)
   ==>
   var
+    fire: boolean;
+    event: event_e;
     ring_write: boolean;
     ring_word: word_e;
+    ours_in_ring: boolean;
     pulse_available: boolean;
     pulse_is_ours: boolean;
     end_leave: boolean;
     beat_leave: boolean;
     end_head: end_e;
     mark_pop: boolean;
-    ours_queued: boolean;
+    ours_tracked: boolean;
     port_next: port_e;
     ram_next: entry_e;
     lookup_entry: entry_e;
@@ -196,12 +262,33 @@ ruleset event: event_e; conflict: boolean; issue: boolean; our_mark: boolean;
     endif;
     load_pending := false;
 
+    -- tracker event register, which fires into the ring and the fill-end queue
+    fire := fires(event_reg, ring_count, fault_full);
+    event := EV_NONE;
+    if fire then
+      event := event_reg;
+    endif;
+
     -- bank write of the ring queue head
+    ours_in_ring := false;
+    for i: 0..RING_DEPTH-1 do
+      if i < ring_count then
+        if ring_queue[i] = OUR_LAST then
+          ours_in_ring := true;
+        endif;
+      endif;
+    endfor;
     ring_write := ring_count > 0 & (!conflict | turned_away);
     if ring_write then
       ring_word := ring_queue[0];
-      if ring_word = OUR_LAST then
+    endif;
+    if ours_in_ring then
+      if ring_write & ring_word = OUR_LAST then
         bank_written := true;
+        undefine accept_age;
+      else
+        assert accept_age < BANK_LIMIT "the last word waits too long for its bank";
+        accept_age := accept_age + 1;
       endif;
     endif;
     turned_away := ring_count > 0 & !ring_write;
@@ -232,15 +319,17 @@ ruleset event: event_e; conflict: boolean; issue: boolean; our_mark: boolean;
       assert beat_leave "a written pulse arrives with no fill end waiting for it";
     endif;
 
-    -- index write priority mux
-    ours_queued := false;
+    -- the tile's last event in the event register or the fill-end queue
+    ours_tracked := our_end(event_reg) & (has_beat(event_reg) | fire);
     for i: 0..END_DEPTH-1 do
       if i < end_count then
         if end_ours(end_queue[i]) then
-          ours_queued := true;
+          ours_tracked := true;
         endif;
       endif;
     endfor;
+
+    -- index write mux
     mark_pop := false;
     port_next := PORT_IDLE;
     if end_leave then
@@ -251,12 +340,12 @@ ruleset event: event_e; conflict: boolean; issue: boolean; our_mark: boolean;
           port_next := PORT_FILL_FAULTED;
         endif;
       endif;
-    elsif mark_count > 0 & !(MARKS_WAIT & ours_queued & mark_queue[0]) then
+    elsif mark_count > 0 & !(MARKS_WAIT & ours_tracked & mark_queue[0]) then
       mark_pop := true;
       if mark_queue[0] then
         port_next := PORT_MARK;
       endif;
-    elsif verify_pending & !(MARKS_WAIT & ours_queued) then
+    elsif verify_pending & !(MARKS_WAIT & ours_tracked) then
       verify_pending := false;
       port_next := PORT_VERIFY;
     endif;
@@ -269,7 +358,7 @@ ruleset event: event_e; conflict: boolean; issue: boolean; our_mark: boolean;
     if port = PORT_FILL_PRESENT | port = PORT_FILL_FAULTED then
       assert fill = ACCEPTED "the tile's fill ends twice";
       assert mark != MARK_WRITTEN & verify != MARK_WRITTEN
-        "the fill end overwrites a mark that arrived after its last word";
+        "the fill end overwrites a mark that arrived after its last beat";
       fill := INDEXED;
     endif;
     if port = PORT_MARK then
@@ -368,7 +457,7 @@ ruleset event: event_e; conflict: boolean; issue: boolean; our_mark: boolean;
     port := port_next;
     ram := ram_next;
 
-    -- written pulse and pulse queue
+    -- written pulse and pulse counter
     if PULSE_COUNT then
       from_queue := false;
       if beat_leave & pulse_count > 0 then
@@ -382,7 +471,7 @@ ruleset event: event_e; conflict: boolean; issue: boolean; our_mark: boolean;
         from_queue := true;
       endif;
       if written & (from_queue | !beat_leave) then
-        assert pulse_count < END_DEPTH "the pulse queue overflows";
+        assert pulse_count < END_DEPTH "the pulse counter overflows";
         pulse_ours[pulse_count] := written_ours;
         pulse_count := pulse_count + 1;
       endif;
@@ -413,13 +502,17 @@ ruleset event: event_e; conflict: boolean; issue: boolean; our_mark: boolean;
         ring_queue[ring_count] := OTHER_LAST;
       else
         ring_queue[ring_count] := OUR_LAST;
+        accept_age := 1;
       endif;
       ring_count := ring_count + 1;
     endif;
 
-    -- fetch fill-end queue, whose room is the count before this cycle's pop
+    -- fetch fill-end queue
+    -- The tracker sees no room signal. A push into a full queue is safe only
+    -- while the head leaves in the same cycle, because the tail slot is then
+    -- the head slot being read out.
     if is_end(event) then
-      assert end_count < END_DEPTH "the fill-end queue overflows";
+      assert end_count < END_DEPTH | end_leave "the fill-end queue overflows";
     endif;
     if end_leave then
       for i: 0..END_DEPTH-2 do
@@ -444,8 +537,16 @@ ruleset event: event_e; conflict: boolean; issue: boolean; our_mark: boolean;
       endif;
       end_count := end_count + 1;
     endif;
+
+    -- event register load, after a fire or into an empty register
     if our_end(event) then
       fill := ACCEPTED;
+    endif;
+    if event_reg = EV_NONE | fire then
+      event_reg := load;
+    endif;
+    if our_end(load) then
+      fill := HELD;
     endif;
 
     -- mark FIFO, whose room is the count before this cycle's pop
@@ -476,6 +577,7 @@ ruleset event: event_e; conflict: boolean; issue: boolean; our_mark: boolean;
       verify := MARK_WAITING;
     endif;
   end;
+  endalias;
 endruleset;
 
 invariant "no request waits on a fill whose fill-done has passed"
