@@ -61,8 +61,13 @@ run_unit() {
 export -f flow run_unit
 export syn_dir work source_root num_cores path_count
 
-status=0
-printf '%s\n' "${units[@]}" | xargs -P "$jobs" -I{} bash -c 'run_unit {}' || status=1
+main() {
+  local status=0
+  printf '%s\n' "${units[@]}" | xargs -P "$jobs" -I{} bash -c 'run_unit {}' || status=1
+  python3 "$syn_dir/report.py" "$work" "${units[@]}" || status=1
+  return $status
+}
 
-python3 "$syn_dir/report.py" "$work" "${units[@]}" || status=1
-exit $status
+# Bash reads a script as it runs it, so main and exit share one line to keep
+# an edit during a long run from changing what this run does.
+main; exit $?
