@@ -8,7 +8,14 @@ repo=$(cd "$syn_dir/.." && pwd)
 source_root=$(cd "${BDN_ROOT:-$repo}" && pwd)
 work=${PNR_WORK:-$repo/build/pnr}
 num_cores=${NUM_CORES:-2}
-default_units="bdn_job_ctrl bdn_write_engine bdn_aperture"
+
+# Units above 40,000 cells go as their sub-modules, each whole
+default_units="bdn_job_ctrl bdn_write_engine bdn_aperture bdn_header_mgr
+  bdn_ring_bank bdn_ring_index bdn_ring_alloc bdn_ring_load
+  bdn_fetch_tracker bdn_fetch_prefetch bdn_fetch_lookup bdn_fetch_miss
+  bdn_fetch_dispatch bdn_fetch_verify
+  bdn_compressor_lane bdn_compressor_assembler
+  bdn_decompressor_parser bdn_decompressor_output"
 read -r -a units <<< "$(echo ${UNIT:-$default_units})"
 
 if [[ -z "${FLOW_HOME:-}" || ! -f "$FLOW_HOME/Makefile" ]]; then
