@@ -534,9 +534,12 @@ Layout
 floorplan with macro placement, placement, clock tree, global and detailed
 routing, and the final report), from the same ``syn/config.mk`` and
 ``syn/constraint.sdc`` as ``make synth``. The flow takes a design of up to
-40,000 cells in one piece, so the units below that size are laid out alone and
-at full size: job control, the write engine and the aperture, in that order.
-``make pnr UNIT=bdn_job_ctrl`` runs one of them. Each run starts clean, and
+40,000 cells in one piece. Job control, the write engine, the aperture and the
+header manager are laid out alone and at full size, in that order, and then
+the sub-modules of the ring, the fetch engine, the compressor and the
+decompressor, each whole and at its default parameters. The README's synthesis
+section lists the pieces, their sizes and what the split leaves out.
+``make pnr UNIT=bdn_job_ctrl`` runs one piece. Each run starts clean, and
 ``PNR_RESUME=1`` lets the flow continue from the last step it finished.
 
 The flow times the slow corner (WC, SS libraries) and the fast corner (BC, FF
@@ -604,10 +607,10 @@ arrives 268 ps late through the clock tree, so the flow puts about 20 hold
 buffers on each of these address bits. The global router's own parasitics
 give no hold violation, and the final figure will come from the extracted layout.
 
-The write engine, the aperture and the units above 40,000 cells were not laid
-out. Those are the header manager (40,411 cells in the block), the ring, the
-fetch engine, the compressor and the decompressor, and the whole block was not
-laid out either.
+No other piece and not the whole block has been laid out. The synthesized
+netlists of the other pieces from ``make synth`` pass the netlist reset check
+with the control outputs listed for them, apart from the ring bank, which has
+no reset input and no control output, so the check stops before it starts.
 
 The netlist of the whole block has not been simulated. A top-level test on it
 would need the netlist of ``bdn_fbc`` from ``make synth`` (576,019 cells in its
