@@ -131,7 +131,8 @@ a fill that ended in a timeout carried no word into the ring, so it leaves as
 soon as it reaches the head. The table gives the cycles for a fill whose last
 beat the ring accepts in cycle F, with no load holding the word's bank. A load
 in the way, or a word ahead of it in the fill queue, moves everything from
-the bank write on by up to two cycles.
+the bank write on by up to two cycles. Fill ends queued ahead of it leave one
+per cycle, so they can move the index write by up to two cycles more.
 
 ======================================================  ===========
 Event                                                   Cycle

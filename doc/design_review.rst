@@ -309,3 +309,78 @@ two rows.
        fill ready from registered bank state. Listed in the README's known
        issues.
      - ``make synth``
+
+Review of the fill path change
+------------------------------
+
+The change that takes the fill ready from the ring's fill queue and drives the
+index write port from a register (C13) was reviewed before it was built, by a
+reviewer who had only the requirements, the architecture, the interface
+document and the plan of the change. The Murphi model of the lookup pipeline
+was rewritten to the plan at the same time and found F1 and F2 as well. The
+model was then aligned with the RTL as built, and it found F6.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - A data fill end waits for the ring's written pulse behind two timeout
+       ends. The next data fill's pulse arrives while a timeout end is at the
+       head and is dropped, so that fill never leaves the queue, its tile
+       stays in flight and the requests merged onto it hang.
+     - High
+     - Pulses that arrive while a timeout end is at the head are counted, and
+       a data fill end leaves on a pulse or a counted one.
+     - Fetch bench ``burst_pulse_k1`` to ``k5`` (a planted copy without the
+       count hangs at k1 and k2), ``make model`` (lookup pipeline)
+   * - F2
+     - Timeout ends carry no word, so the ring's queue does not bound them.
+       Several fills that time out back to back queue behind a data end that
+       waits for its pulse, and a fill end is lost when the queue is full.
+     - High
+     - A data end leaves at most four cycles after it is pushed, and at most
+       one end is pushed per cycle, so four entries hold every case, with a
+       push into a full queue only in the cycle its head leaves. The checker
+       asserts exactly that.
+     - Fetch bench ``burst_full_n3``, ``n4``, ``n6`` (a planted copy with
+       three entries loses ends), ``make model``
+   * - F3
+     - A verify mark of a tile is taken while the tile's fill end waits for
+       its pulse. The mark writes FAULTED, and the fill end then writes
+       PRESENT over it, so later reads decode the faulted record again.
+     - Medium
+     - A mark or verify mark waits while a fill end of its tile is in the
+       tracker's event register or the fill end queue.
+     - Fetch bench ``sweep_mark_*`` and ``sweep_verify_*``, ``make model``
+   * - F4
+     - A verify mark that arrives while the tile's fill is still in a
+       tracker, before its last beat, is overwritten by the fill end. The
+       design before the change did the same. It needs a miss of the tile
+       decoded while its prefetch fill is in flight.
+     - Low
+     - None. Listed in the README's known issues.
+     - Not covered
+   * - F5
+     - If only the ring's own registered copy of the write were compared, a
+       lookup that reads the index in the cycle before the write would be
+       queued as a merge in the cycle of the fill done, which does not catch
+       an entry pushed in that cycle, and it would wait forever.
+     - Low
+     - Both compares stay: the write port, now a flop, and the ring's stage 1
+       copy of it.
+     - Fetch bench ``sweep_plain_*`` (lookups from three cycles before to two
+       after the index write), ``fill_end_reads``, ``make model``
+   * - F6
+     - The checker's ``fill_end_room`` wanted a free tail slot before every
+       push, but a push into the full queue in the cycle its head leaves is
+       reachable and correct.
+     - Low
+     - The assertion allows a push into the slot that the head leaves in the
+       same cycle.
+     - Fetch bench ``burst_full_n3``, ``n4``, ``n6``, ``make model``

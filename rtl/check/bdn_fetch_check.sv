@@ -73,6 +73,8 @@ module bdn_fetch_check
     input logic            fill_end_carried,
     input logic      [3:0] fill_end_valid,
     input logic      [1:0] fill_end_tail,
+    input logic      [1:0] fill_end_head,
+    input logic            fill_end_leave,
     input logic      [2:0] fill_written_count,
     input logic            index_wr_valid,
     input tile_pos_t       index_wr_pos,
@@ -174,8 +176,10 @@ module bdn_fetch_check
     end
   end
 
+  // A full queue takes a new end into the slot its head leaves in that cycle
   fill_end_room :
-  assert property (fill_end |-> !fill_end_valid[fill_end_tail]);
+  assert property (fill_end |-> !fill_end_valid[fill_end_tail]
+      || (fill_end_leave && fill_end_head == fill_end_tail));
   fill_written_owned :
   assert property (rng_fch_fill_written |-> carried_open_q != '0);
   fill_written_counted :
@@ -525,6 +529,8 @@ bind bdn_fetch bdn_fetch_check u_fetch_check (
     .fill_end_carried    (tracker_event.has_data),
     .fill_end_valid      (fill_end_valid_q),
     .fill_end_tail       (fill_end_tail_q),
+    .fill_end_head       (fill_end_head_q),
+    .fill_end_leave      (fill_end_ready),
     .fill_written_count  (fill_written_q),
     .index_wr_valid      (fch_rng_index_wr_valid),
     .index_wr_pos        (fch_rng_index_wr_pos),
