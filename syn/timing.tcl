@@ -14,9 +14,10 @@ set dbu [$block getDbUnitsPerMicron]
 # Sub-unit of an instance name: the first level of the hierarchy, with the
 # generate scope of the two decompressors kept apart
 #
-# Flattened names separate the levels with '.' or '/'.
+# Flattened names separate the levels with '.' or '/', and the database
+# escapes the brackets of generate scopes.
 proc unit_of {name} {
-  if {[regexp {^g_decompressor\[(\d+)\][./]} $name -> index]} {
+  if {[regexp {^g_decompressor\\?\[(\d+)\\?\][./]} $name -> index]} {
     return "decompressor$index"
   }
   if {![regexp {^([^./]+)[./]} $name -> first]} {
