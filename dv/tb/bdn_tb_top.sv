@@ -102,11 +102,15 @@ module bdn_tb_top;
       .irq          (apb_if.irq)
   );
 
+  // The ring fault hook reaches into the ring's RAM model, which a netlist
+  // does not have
+`ifndef BDN_TB_NETLIST
   bdn_tb_ring_flip u_ring_flip (
       .clk         (clk),
       .ar_handshake(dram_if.arvalid && dram_if.arready),
       .araddr      (dram_if.araddr)
   );
+`endif
 
   bdn_tb_env  env;
   bdn_tb_case cfg;

@@ -7,6 +7,7 @@ dv/tb/checkers/bdn_tb_apb_check.sv
 dv/tb/checkers/bdn_tb_cover.sv
 dv/tb/checkers/bdn_tb_cover_write.sv
 dv/tb/checkers/bdn_tb_cover_codec.sv
+dv/tb/checkers/bdn_tb_port_bind.sv
 dv/tb/checkers/bdn_tb_bind.sv
 dv/tb/bdn_tb_ring_flip.sv
 dv/tb/bdn_tb_top.sv

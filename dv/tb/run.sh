@@ -7,6 +7,12 @@ seed=${2:-1}
 root=$(cd "$(dirname "$0")/../.." && pwd)
 build=$(cd "$root" && mkdir -p "${BUILD:-build}" && cd "${BUILD:-build}" && pwd)/tb
 binary=$build/obj/Vbdn_tb_top
+
+# A simulator built elsewhere (the netlist run) brings its own case folders
+if [ -n "${TB_BINARY:-}" ]; then
+  binary=$TB_BINARY
+  build=${TB_CASES:?TB_CASES must name the case folder with TB_BINARY}
+fi
 out=$build/$test
 
 fail() {
@@ -20,6 +26,7 @@ command -v ffmpeg >/dev/null || fail "ffmpeg is not installed, the test frames c
 command -v verilator >/dev/null || fail "verilator is not installed"
 
 # One build for every test, from the shipped file lists
+[ -z "${TB_BINARY:-}" ] || [ -x "$binary" ] || fail "no simulator $binary"
 sources=()
 while read -r file; do
   [ -n "$file" ] && sources+=("$root/$file")
@@ -36,6 +43,7 @@ rebuild=0
 for file in "${sources[@]}" "${tb_sources[@]}" "$root"/dv/tb/*.svh "$root"/rtl/*.f; do
   [ "$file" -nt "$stamp" ] && rebuild=1
 done
+[ -z "${TB_BINARY:-}" ] || rebuild=0
 if [ $rebuild -eq 1 ]; then
   mkdir -p "$build/obj"
   touch "$stamp.next"
