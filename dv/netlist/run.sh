@@ -1,12 +1,11 @@
 #!/usr/bin/env bash
-# Gate-level reset check of one laid-out unit in Icarus, from all flops unknown
+# Gate-level reset check of one unit or the block in Icarus, from all flops unknown
 
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 unit=${1:?usage: dv/netlist/run.sh <unit> [final|synth]}
 stage=${2:-final}
-results=${PNR_WORK:-$root/build/pnr}/results/asap7/$unit/base
 build=$root/${BUILD:-build}/netlist/$unit
 export TMPDIR=/tmp
 
@@ -15,16 +14,29 @@ if [[ -z "${FLOW_HOME:-}" ]]; then
   exit 1
 fi
 models=$FLOW_HOME/platforms/asap7/verilog
+
+# The laid-out netlist comes from make pnr and the synthesized one from make
+# synth, unless NETLIST names a file
 case $stage in
-  final) netlist=$results/6_final.v ;;
-  synth) netlist=$results/1_2_yosys.v ;;
+  final)
+    results=${PNR_WORK:-$root/build/pnr}/results/asap7/$unit/base
+    netlist=${NETLIST:-$results/6_final.v}
+    flow="make pnr"
+    ;;
+  synth)
+    results=${SYNTH_WORK:-$root/build/synth}/results/asap7/$unit/base
+    netlist=${NETLIST:-$results/1_2_yosys.v}
+    [[ -f "$netlist" || -n "${NETLIST:-}" || ! -f "$results/1_synth.v" ]] ||
+      netlist=$results/1_synth.v
+    flow="make synth"
+    ;;
   *)
     echo "FAIL $unit netlist: unknown stage $stage" >&2
     exit 1
     ;;
 esac
 if [[ ! -f "$netlist" ]]; then
-  echo "FAIL $unit netlist: no $netlist, run make pnr first" >&2
+  echo "FAIL $unit netlist: no $netlist, run $flow first" >&2
   exit 1
 fi
 mkdir -p "$build"
@@ -46,11 +58,10 @@ macros=()
 for macro in $(sed -e 's|.*/||' -e 's|\.sv$||' "$root/syn/macros.f"); do
   if grep -q "\b$macro\b" "$netlist"; then
     # The platform's register file models have other pins than their
-    # liberty views, so those come from our own models.
+    # liberty views, and its single-port models OR a write into the old
+    # word, so those come from our own models.
     if [[ -f "$root/dv/netlist/models/$macro.v" ]]; then
       macros+=("$root/dv/netlist/models/$macro.v")
-    elif [[ -f "$models/$macro.v" ]]; then
-      macros+=("$models/$macro.v")
     else
       echo "FAIL $unit netlist: no simulation model of $macro" >&2
       exit 1
@@ -65,5 +76,5 @@ iverilog -g2012 -o "$build/sim" -s tb "$build/tb.v" "$netlist" "${cells[@]}" \
   exit 1
 }
 vvp -n "$build/sim" > "$build/sim.log" 2>&1 || true
-grep -E '^(PASS|FAIL|X on|note)' "$build/sim.log" | head -40
+grep -E '^(PASS|FAIL|X on|note)' "$build/sim.log" | head -80
 grep -q "^PASS $unit netlist" "$build/sim.log"
