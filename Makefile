@@ -9,7 +9,7 @@ JOBS ?= 4
 RTL_F := rtl/bdn_fbc.f
 CHECK_F := rtl/bdn_fbc_check.f
 
-.PHONY: ci lint test elab mutants mutants-ci coverage formal formal-ci model synth pnr perf campaign tune clean
+.PHONY: ci lint test elab mutants mutants-ci coverage formal formal-ci model synth pnr netlist-test perf campaign tune clean
 
 # What CI runs on every landing. The coverage run is the test run of make
 # test in a coverage build, so the tests run once.
@@ -53,6 +53,16 @@ synth:
 
 pnr:
 	bash syn/pnr.sh
+
+# Reset check and one top-level test on the block's netlist from make synth.
+# NETLIST names another netlist file.
+NETLIST_TEST ?= smoke_nv12
+
+netlist-test:
+	@status=0; \
+	NETLIST=$(NETLIST) bash dv/netlist/run.sh bdn_fbc synth || status=1; \
+	NETLIST=$(NETLIST) bash dv/netlist/run_block.sh $(NETLIST_TEST) || status=1; \
+	exit $$status
 
 perf:
 	bash dv/scripts/run_tests.sh perf

@@ -559,14 +559,51 @@ Netlist reset check
 ~~~~~~~~~~~~~~~~~~~
 
 ``dv/netlist/run.sh <unit>`` simulates the final netlist of a laid-out unit in
-Icarus with the PDK's Verilog models of the cells. Their flops are UDPs, so
-every flop starts at X. The platform's models of the register-file macros have
-other pins than their liberty views, so ``dv/netlist/models`` holds our own,
-which give X on the read port in every cycle that follows no read. The
+Icarus with the PDK's Verilog models of the cells, and ``dv/netlist/run.sh
+<unit> synth`` does the same with the netlist from ``make synth``. ``NETLIST``
+names another netlist file. The cells' flops are UDPs, so every flop starts at
+X. The platform's models of the register-file macros have other pins than
+their liberty views, and its single-port RAM models OR a write into the stored
+word, so ``dv/netlist/models`` holds our own models of all six macro kinds.
+They give X on the read port in every cycle that follows no read. The
 testbench is generated from the netlist's port list. It holds every input at
 zero, drives reset from X to low for 8 cycles, releases it and checks the
 control outputs listed in ``dv/netlist/control_outputs.txt`` at every falling
 clock edge for 32 cycles. Data outputs with unknown bits are printed only.
+
+Top-level test on the block's netlist
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make netlist-test`` runs the reset check on the netlist of ``bdn_fbc`` from
+``make synth`` and then one top-level test on the same netlist through
+``dv/netlist/run_block.sh`` (``smoke_nv12`` unless ``NETLIST_TEST`` names
+another). ``NETLIST`` names another netlist file, and a missing netlist fails
+the target. The test uses the top-level testbench and its checks, built with
+Verilator but without the bound checkers of ``rtl/bdn_fbc_check.f``, the cover
+binds and the ring fault hook, which all reach into the RTL hierarchy
+(``BDN_TB_NETLIST`` leaves the hook out of ``bdn_tb_top``). The testbench's
+own port checkers stay.
+
+Verilator's build time grows with the square of the number of instances of
+one module, and a first build with the cells as module instances was still in
+its inliner after 18 minutes. So ``dv/netlist/expand_cells.py`` first writes
+every standard cell out as its logic. A combinational cell becomes an assign
+built from the gate primitives of the PDK's Verilog model. A sequential cell
+becomes a copy of our model in ``dv/netlist/models/asap7_seq.v``, because the
+PDK's flops are UDPs, which Verilator does not take, and the flops that ORFS
+ships for Verilator have no asynchronous reset. Our flops follow the liberty
+functions, with QN low while SETN and RESETN are both low. The only
+difference from the PDK's UDPs is that a release of SETN while RESETN is
+still low leaves QN low until the next clock edge, which the netlists do not
+do because one of the two pins is always tied high. The RAM macros stay
+instances of our models. The build is stopped if less than 4 GB of memory is
+left on the machine (``NETLIST_MEMORY_FLOOR_GB``).
+
+Two checks of these models were run by hand and are not in the repository.
+Our flop and latch models matched the PDK's UDP models over 200,000 random
+steps of clock, data, set and reset in Icarus, apart from the release case
+above. The expanded netlist of job control matched the netlist with the PDK's
+cell models and our flops over 20,000 random cycles with resets in Icarus.
 
 Results
 ~~~~~~~
@@ -609,10 +646,40 @@ out. Those are the header manager (40,411 cells in the block), the ring, the
 fetch engine, the compressor and the decompressor, and the whole block was not
 laid out either.
 
-The netlist of the whole block has not been simulated. A top-level test on it
-would need the netlist of ``bdn_fbc`` from ``make synth`` (576,019 cells in its
-last run), models of the ASAP7 cells and of the six macro kinds that Verilator
-can build, and a build of the top-level testbench without the bound checkers
-and the ring fault hook, which both reach into the RTL hierarchy. The
-testbench is built with Verilator, which does not take the PDK's UDP flops,
-and the simplified flops that ORFS ships for it have no asynchronous reset.
+The netlist of the whole block from a run of ``make synth`` on the RTL this
+branch starts from passes the reset check and ``smoke_nv12``, both through
+``make netlist-test``. The netlist keeps 92 submodules of the block and holds
+586,394 cells, 68,540 of them flops (49,041 ``DFFHQx4`` and 19,499
+``DFFASRHQNx1``), and 140 macros (100 ``fakeregfile_128x64``, 32
+``fakeram7_2048x39`` and 8 ``fakeregfile_64x64``). The times below are from a
+shared 8-core machine.
+
+==================================  ==========================================
+Figure                              ``bdn_fbc`` netlist
+==================================  ==========================================
+Reset check                         Pass, 13 control outputs known from the
+                                    first cycle after reset
+Reset check time, peak memory       167 s, 6.3 GB (iverilog)
+``smoke_nv12``                      Pass, 14,989 cycles, DRAM images of both
+                                    jobs, read data and the tiering check as
+                                    in the RTL run
+Verilator build                     992 s (437 s Verilator, 507 s C++ at -O1
+                                    with 4 jobs), 4.4 GB peak in one process
+Test run                            25 s, of which 19 s simulation (about 790
+                                    cycles per second)
+==================================  ==========================================
+
+Seven data outputs of the block still have unknown bits after reset, each the
+payload of a register without reset that its valid qualifies.
+
+===================================================  ======================================
+Output                                               Source
+===================================================  ======================================
+``s_axi_bid``, ``s_axi_bresp``                       Head of the aperture's write response
+                                                     FIFO
+``s_axi_rid``, ``s_axi_rlast``                       The aperture's R skid buffer
+``m_axi_wdata``, ``m_axi_wstrb``, ``m_axi_wlast``    Head of the write engine's beat FIFO
+===================================================  ======================================
+
+No other test was run on the block's netlist, and the simulation has no cell
+delays.

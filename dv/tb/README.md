@@ -17,7 +17,10 @@ make -f dv/tb/tb.mk perf        # perf_p010, outside CI
 changes), makes the case folder `build/tb/<test>` with `dv/scripts/make_case.py`
 and `dv/model/job.py`, runs it and prints PASS or FAIL. A missing ffmpeg,
 model failure, watchdog, assertion failure or any mismatch is a FAIL and exits
-nonzero. The simulation log is `build/tb/<test>/sim.log`.
+nonzero. The simulation log is `build/tb/<test>/sim.log`. With `TB_BINARY`
+set, `run.sh` runs that simulator instead of building one and puts the case
+folders under `TB_CASES`, which is how `dv/netlist/run_block.sh` runs a test
+on the block's netlist.
 
 ## Models
 
