@@ -65,7 +65,12 @@ done
 
 mkdir -p "$build"
 expanded=$build/netlist_expanded.v
-if [[ ! -f "$expanded" || "$netlist" -nt "$expanded" || "$(cat "$build/expanded_from" 2> /dev/null)" != "$netlist" ]]; then
+expand=0
+[[ -f "$expanded" && "$(cat "$build/expanded_from" 2> /dev/null)" == "$netlist" ]] || expand=1
+for file in "$netlist" "$root/dv/netlist/expand_cells.py" "${cells[@]}"; do
+  [[ "$file" -nt "$expanded" ]] && expand=1
+done
+if [[ $expand -eq 1 ]]; then
   python3 "$root/dv/netlist/expand_cells.py" "$netlist" "$expanded.next" "${cells[@]}" ||
     fail "cells could not be expanded"
   mv "$expanded.next" "$expanded"
