@@ -102,6 +102,9 @@ module bdn_tb_top;
       .irq          (apb_if.irq)
   );
 
+  // The ring fault hooks reach into the ring's RAM model, which a netlist
+  // does not have
+`ifndef BDN_TB_NETLIST
   bdn_tb_ring_flip u_ring_flip (
       .clk         (clk),
       .ar_handshake(dram_if.arvalid && dram_if.arready),
@@ -109,6 +112,7 @@ module bdn_tb_top;
   );
 
   bdn_tb_ring_sweep u_ring_sweep (.clk(clk));
+`endif
 
   bdn_tb_env  env;
   bdn_tb_case cfg;
