@@ -6,14 +6,22 @@ export PYTHONDONTWRITEBYTECODE := 1
 
 BUILD ?= build
 JOBS ?= 4
+CORES := $(shell nproc)
 RTL_F := rtl/bdn_fbc.f
 CHECK_F := rtl/bdn_fbc_check.f
 
-.PHONY: ci lint test elab mutants mutants-ci coverage formal formal-ci model synth pnr perf campaign tune clean
+.PHONY: ci ci-checks lint test elab mutants mutants-ci coverage formal formal-ci model synth pnr perf campaign tune clean
 
 # What CI runs on every landing. The coverage run is the test run of make
-# test in a coverage build, so the tests run once.
-ci: lint elab coverage formal-ci mutants-ci
+# test in a coverage build, so the tests run once. After lint and elaboration
+# the proofs, the coverage run and the mutants run side by side, and every
+# proof, test, mutant and compiler takes a slot of one jobserver. The three
+# runners only wait, so the jobserver has three slots more than the cores.
+# Each runner's output is printed whole when it ends.
+ci: lint elab
+	+$(MAKE) --no-print-directory -j$$(($(CORES) + 3)) -Otarget ci-checks
+
+ci-checks: formal-ci coverage mutants-ci
 
 lint:
 	verilator --lint-only -Wall --top-module bdn_fbc rtl/lint.vlt -f $(RTL_F)

@@ -1,17 +1,18 @@
 #!/usr/bin/env bash
 # Runs the SymbiYosys proofs, or those of the folders named as arguments, and
 # prints one line per proof. FORMAL_SET=ci leaves out the proofs marked long,
-# which take hours. FORMAL_JOBS proofs run side by side.
+# which take hours. Each proof takes a job slot, the longest first.
 set -u
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 build="$root/build/formal"
 limit=${FORMAL_TIMEOUT:-240}
 set_name=${FORMAL_SET:-all}
-jobs=${FORMAL_JOBS:-$(( $(nproc) / 2 > 0 ? $(nproc) / 2 : 1 ))}
 mkdir -p "$build"
 cd "$root" || exit 1
 export TMPDIR=/tmp
+source dv/scripts/jobs.sh
+slots_init
 
 # Proof folder, sby task, what a pass means, the time limit in seconds where
 # it differs from the default, and "long" for a proof left out of CI. The bounded proofs (bmc-N) hold for the
@@ -79,18 +80,23 @@ run_proof() {
 results="$build/results"
 rm -rf "$results"
 mkdir -p "$results"
-index=0
+
+# The proofs with the longest time limits start first, so that the longest
+# one is not left to run alone at the end
+selected=()
 for entry in "${proofs[@]}"; do
   read -r name task kind proof_limit long <<<"$entry"
   if [ $# -gt 0 ] && [[ " $* " != *" $name "* ]]; then continue; fi
   [ "$set_name" = ci ] && [ "${long:-}" = long ] && continue
   [ "$proof_limit" = long ] && proof_limit=
-  index=$((index + 1))
-  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
-    wait -n
-  done
-  run_proof "$(printf '%03d' $index)" "$name" "$task" "$kind" "${proof_limit:-$limit}" &
+  selected+=("${proof_limit:-$limit} $name $task $kind")
 done
+index=0
+while read -r proof_limit name task kind; do
+  [ -n "$name" ] || continue
+  index=$((index + 1))
+  slots_start run_proof "$(printf '%03d' $index)" "$name" "$task" "$kind" "$proof_limit"
+done < <(printf '%s\n' "${selected[@]}" | sort -s -k1,1nr)
 wait
 
 failed=0
@@ -102,6 +108,10 @@ fi
 for file in "$results"/*; do
   line=$(cat "$file")
   echo "$line"
-  [[ $line == PASS* ]] || failed=1
+  if [[ $line != PASS* ]]; then
+    failed=1
+    tail -n 20 "${line##* }"
+  fi
 done
+echo "formal: $index proofs, took $SECONDS s"
 exit $failed

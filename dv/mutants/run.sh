@@ -9,16 +9,16 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
 waivers=$root/dv/mutants/waivers.tsv
 work=$root/${BUILD:-build}/mutants
-cores=$(nproc)
-jobs=${MUTANT_JOBS:-$((cores > 4 ? cores / 2 : 2))}
+source "$root/dv/scripts/jobs.sh"
+slots_init
 
 # The copies differ in one line, so most of each simulator build comes from
 # the compiler cache when one is installed
-if command -v ccache > /dev/null; then
-  export OBJCACHE=ccache
-  export CCACHE_DIR=${CCACHE_DIR:-$root/${BUILD:-build}/ccache}
-  export CCACHE_BASEDIR=$root/${BUILD:-build}/mutants
-fi
+cache_init "$root"
+
+# A bench stops at its first failing run, which is enough to kill a mutant
+export STOP_ON_FAIL=1
+
 rm -rf "$work"
 mkdir -p "$work"
 
@@ -35,7 +35,7 @@ fi
 # One mutant: copy the tree, change one line, run the row's test
 run_mutant() {
   local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7
-  local copy=$work/$id
+  local copy=$work/$id start=$SECONDS
   mkdir -p "$copy"
   (cd "$root" && git ls-files -co --exclude-standard | grep -v '^build/' | tar -cf - -T -) | tar -xf - -C "$copy"
   if ! python3 "$root/dv/mutants/apply.py" "$copy/$file" "$line" "$old" "$new"; then
@@ -45,41 +45,57 @@ run_mutant() {
   fi
   (cd "$copy" && BUILD=build timeout 1200 bash $test > "$work/$id.log" 2>&1)
   local status=$?
+  local took="$((SECONDS - start)) s"
   if [[ $status -eq 1 ]]; then
     echo "killed" > "$work/$id.result"
-    echo "$id killed ($unit $file:$line) by $test"
+    echo "$id killed ($unit $file:$line) by $test, $took"
   elif [[ $status -eq 0 ]]; then
     local kind
     kind=$(grep -P "^$id\t" "$waivers" 2>/dev/null | cut -f2)
     if [[ -n $kind ]]; then
       echo "$kind" > "$work/$id.result"
-      echo "$id survived, $kind: $(grep -P "^$id\t" "$waivers" | cut -f3)"
+      echo "$id survived, $kind: $(grep -P "^$id\t" "$waivers" | cut -f3), $took"
     else
       echo "survived" > "$work/$id.result"
-      echo "$id SURVIVED ($unit $file:$line: $old -> $new) under $test"
+      echo "$id SURVIVED ($unit $file:$line: $old -> $new) under $test, $took"
     fi
   else
     echo "error" > "$work/$id.result"
     echo "$id ERROR: test exited $status (a build error or time-out, not a kill), see $work/$id.log"
+    tail -n 20 "$work/$id.log"
   fi
   rm -rf "$copy"
 }
-export -f run_mutant
-export work waivers root
 
-ran=0
+# Rows of the selected units, one of each bench in turn with the benches
+# that have the most runs first, so that the first build of each bench fills
+# the compiler cache for the others
+rank() {
+  case $1 in
+    dv/unit/fetch/*) echo 1 ;;
+    dv/unit/decompressor/*) echo 2 ;;
+    dv/unit/write_engine/*) echo 3 ;;
+    dv/unit/compressor/*) echo 4 ;;
+    *) echo 5 ;;
+  esac
+}
+rows=()
+declare -A turn
 while IFS=$'\t' read -r id unit file line class old new test; do
   [[ $id == id ]] && continue
   if [[ $mode == ci ]] && ! grep -qx "$unit" <<<"$units"; then
     continue
   fi
-  ran=$((ran + 1))
-  printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new" "$test"
-done < "$table" > "$work/queue"
-ran=$(tr -cd '\0' < "$work/queue" | wc -c)
-ran=$((ran / 7))
+  turn[$test]=$((${turn[$test]:-0} + 1))
+  rows+=("${turn[$test]}"$'\t'"$(rank "$test")"$'\t'"$id"$'\t'"$unit"$'\t'"$file"$'\t'"$line"$'\t'"$old"$'\t'"$new"$'\t'"$test")
+done < "$table"
+ran=${#rows[@]}
 
-xargs -0 -n 7 -P "$jobs" bash -c 'run_mutant "$@"' _ < "$work/queue"
+while IFS=$'\t' read -r _ _ id unit file line old new test; do
+  [[ -n $id ]] || continue
+  slots_start run_mutant "$id" "$unit" "$file" "$line" "$old" "$new" "$test"
+done < <(printf '%s\n' "${rows[@]}" | sort -s -t $'\t' -k1,1n -k2,2n)
+wait
 
 count() { cat "$work"/*.result 2>/dev/null | grep -cx "$1"; }
 killed=$(count killed)
@@ -88,7 +104,7 @@ waived=$(count waived)
 equivalent=$(count equivalent)
 errors=$(count error)
 missing=$((ran - killed - survived - waived - equivalent - errors))
-echo "mutants ($mode): $ran run, $killed killed, $survived survived, $equivalent equivalent, $waived waived, $errors errors, $missing without a result"
+echo "mutants ($mode): $ran run, $killed killed, $survived survived, $equivalent equivalent, $waived waived, $errors errors, $missing without a result, took $SECONDS s"
 if [[ $ran -eq 0 ]]; then
   echo "mutants: no row selected"
   exit 1

@@ -8,8 +8,11 @@ cd "$root"
 export BUILD=${BUILD:-build}
 known=$root/dv/tests/known_failures.txt
 results=$BUILD/results
-jobs=${TEST_JOBS:-$(nproc)}
 order=()
+build_job=
+source dv/scripts/jobs.sh
+slots_init
+cache_init "$root"
 
 is_known() {
   grep -v '^#' "$known" 2>/dev/null | cut -f1 | cut -d' ' -f1 | grep -qx "$1"
@@ -25,13 +28,10 @@ run_one() {
   echo "$? $((SECONDS - start))" > "$results/$name"
 }
 
-# Tests start in the background, at most $jobs at a time
+# Tests start in the background, each in a job slot
 start_one() {
   order+=("$1")
-  while [[ $(jobs -rp | wc -l) -ge $jobs ]]; do
-    wait -n
-  done
-  run_one "$@" &
+  slots_start run_one "$@"
 }
 
 finish() {
@@ -65,12 +65,18 @@ finish() {
   exit 0
 }
 
-# Top-level tests of a list, after one shared build
+# The testbench build for every top-level test, started first because it
+# takes longest
+start_build() {
+  start_one tb_build bash dv/tb/run.sh --build
+  build_job=$!
+}
+
+# Top-level tests of a list, once the shared build has passed
 run_list() {
-  local list=$1 test seed
-  run_one tb_build bash dv/tb/run.sh --build
-  order+=(tb_build)
-  read -r status _ < "$results/tb_build"
+  local list=$1 test seed status
+  wait "$build_job"
+  read -r status _ < "$results/tb_build" || status=3
   if [[ $status -ne 0 ]]; then
     finish
   fi
@@ -87,23 +93,26 @@ mkdir -p "$results"
 mode=${1:-ci}
 case $mode in
   ci)
+    start_build
+    start_one unit_fetch bash dv/unit/fetch/run.sh
+    start_one unit_decompressor bash dv/unit/decompressor/run.sh
+    start_one unit_write_engine bash dv/unit/write_engine/run.sh
+    start_one unit_compressor bash dv/unit/compressor/run.sh
     start_one model python3 dv/model/test_model.py
     start_one model_tiering python3 dv/model/test_tiering.py
-    start_one unit_compressor bash dv/unit/compressor/run.sh
-    start_one unit_decompressor bash dv/unit/decompressor/run.sh
+    start_one unit_verify bash dv/unit/verify/run.sh
     start_one unit_ring bash dv/unit/ring/run.sh
     start_one unit_aperture bash dv/unit/aperture/run.sh
-    start_one unit_fetch bash dv/unit/fetch/run.sh
-    start_one unit_verify bash dv/unit/verify/run.sh
-    start_one unit_write_engine bash dv/unit/write_engine/run.sh
     run_list dv/tests/ci_tests.txt
     finish
     ;;
   perf)
+    start_build
     run_list dv/tests/perf_tests.txt
     finish
     ;;
   campaign)
+    start_build
     run_list dv/tests/campaign_tests.txt
     finish
     ;;

@@ -5,24 +5,25 @@ root=$(cd "$(dirname "$0")/../../.." && pwd)
 build="$(cd "$root" && mkdir -p "${BUILD:-build}" && cd "${BUILD:-build}" && pwd)/apt_job"
 mkdir -p "$build"
 export TMPDIR=/tmp
+cd "$root"
 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --top-module tb_apt_job --Mdir "$build/obj" --build-jobs 2 -j 2 ${VERILATOR_COVERAGE_FLAGS:-} \
-  "$root/rtl/bdn_pkg.sv" \
-  "$root/rtl/lib/bdn_fifo.sv" \
-  "$root/rtl/lib/bdn_skid.sv" \
-  "$root/rtl/lib/bdn_arbiter.sv" \
-  "$root/rtl/lib/bdn_ram_1r1w.sv" \
-  "$root/rtl/units/bdn_aperture_write.sv" \
-  "$root/rtl/units/bdn_aperture_read.sv" \
-  "$root/rtl/units/bdn_aperture.sv" \
-  "$root/rtl/units/bdn_job_bitmap.sv" \
-  "$root/rtl/units/bdn_fault_filter.sv" \
-  "$root/rtl/units/bdn_fault_log.sv" \
-  "$root/rtl/units/bdn_job_regs.sv" \
-  "$root/rtl/units/bdn_job_ctrl.sv" \
-  "$root/rtl/check/bdn_aperture_check.sv" \
-  "$root/rtl/check/bdn_job_ctrl_check.sv" \
-  "$root/dv/unit/aperture/tb_apt_job.sv" > "$build/build.log" 2>&1 || {
+  --top-module tb_apt_job --Mdir "$build/obj" -j "$(nproc)" --output-split 4000 --output-split-cfuncs 500 ${VERILATOR_COVERAGE_FLAGS:-} \
+  rtl/bdn_pkg.sv \
+  rtl/lib/bdn_fifo.sv \
+  rtl/lib/bdn_skid.sv \
+  rtl/lib/bdn_arbiter.sv \
+  rtl/lib/bdn_ram_1r1w.sv \
+  rtl/units/bdn_aperture_write.sv \
+  rtl/units/bdn_aperture_read.sv \
+  rtl/units/bdn_aperture.sv \
+  rtl/units/bdn_job_bitmap.sv \
+  rtl/units/bdn_fault_filter.sv \
+  rtl/units/bdn_fault_log.sv \
+  rtl/units/bdn_job_regs.sv \
+  rtl/units/bdn_job_ctrl.sv \
+  rtl/check/bdn_aperture_check.sv \
+  rtl/check/bdn_job_ctrl_check.sv \
+  dv/unit/aperture/tb_apt_job.sv > "$build/build.log" 2>&1 || {
   cat "$build/build.log"
   exit 3
 }

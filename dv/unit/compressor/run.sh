@@ -25,7 +25,7 @@ python3 $jobs --out "$build/rate10.vec" --source random --depth 10 --seed 6 --ti
 # Simulator
 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique --timescale 1ns/1ps \
-  --build-jobs 2 -Mdir "$build/obj" -o bdn_compressor_tb ${VERILATOR_COVERAGE_FLAGS:-} \
+  -j "$(nproc)" --output-split 4000 --output-split-cfuncs 500 -Mdir "$build/obj" -o bdn_compressor_tb ${VERILATOR_COVERAGE_FLAGS:-} \
   --top-module bdn_compressor_tb \
   rtl/bdn_pkg.sv \
   rtl/lib/bdn_fifo.sv \
@@ -51,6 +51,7 @@ run() {
   else
     echo "FAIL  $name (see $build/$name.log)"
     failed=1
+    [[ -z ${STOP_ON_FAIL:-} ]] || exit 1
   fi
 }
 

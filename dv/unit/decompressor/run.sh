@@ -18,13 +18,15 @@ python3 "$root/dv/model/vectors.py" --out "$build/lavfi10.vec" --source ffmpeg -
 python3 "$here/faults.py" --out "$build/faults8.vec" --depth 8 --seed 21 --directed
 python3 "$here/faults.py" --out "$build/faults10.vec" --depth 10 --seed 22 --directed
 
-# Build
+# Build from the root, so that the C++ names the sources alike in every copy
+# of the tree and the compiler cache can serve the mutant builds
+cd "$root"
 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --top-module tb_decompressor --Mdir "$build/obj" --build-jobs 2 -o tb_decompressor ${VERILATOR_COVERAGE_FLAGS:-} \
-  "$root/rtl/bdn_pkg.sv" "$root/rtl/lib/bdn_fifo.sv" \
-  "$root/rtl/units/bdn_decompressor_parser.sv" "$root/rtl/units/bdn_decompressor_lane.sv" \
-  "$root/rtl/units/bdn_decompressor_output.sv" "$root/rtl/units/bdn_decompressor.sv" \
-  "$root/rtl/check/bdn_decompressor_check.sv" "$here/tb_decompressor.sv" > "$build/build.log" 2>&1 ||
+  --top-module tb_decompressor --Mdir "$build/obj" -j "$(nproc)" --output-split 4000 --output-split-cfuncs 500 -o tb_decompressor ${VERILATOR_COVERAGE_FLAGS:-} \
+  rtl/bdn_pkg.sv rtl/lib/bdn_fifo.sv \
+  rtl/units/bdn_decompressor_parser.sv rtl/units/bdn_decompressor_lane.sv \
+  rtl/units/bdn_decompressor_output.sv rtl/units/bdn_decompressor.sv \
+  rtl/check/bdn_decompressor_check.sv dv/unit/decompressor/tb_decompressor.sv > "$build/build.log" 2>&1 ||
   { tail -30 "$build/build.log"; exit 3; }
 
 passed=0
@@ -40,6 +42,7 @@ run() {
     failed=$((failed + 1))
     echo "FAIL $name (see $build/$name.log)"
     grep -m 5 ERROR "$build/$name.log" || tail -5 "$build/$name.log"
+    [[ -z ${STOP_ON_FAIL:-} ]] || exit 1
   fi
   grep -E "throughput|latency" "$build/$name.log" || true
 }

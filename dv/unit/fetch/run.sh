@@ -11,7 +11,7 @@ mkdir -p "$build"
 cd "$root"
 
 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --build-jobs 2 -Mdir "$build/obj" -o bdn_fetch_tb ${VERILATOR_COVERAGE_FLAGS:-} \
+  -j "$(nproc)" --output-split 4000 --output-split-cfuncs 500 -Mdir "$build/obj" -o bdn_fetch_tb ${VERILATOR_COVERAGE_FLAGS:-} \
   --top-module bdn_fetch_tb \
   rtl/bdn_pkg.sv \
   rtl/units/bdn_fetch_pkg.sv \
@@ -48,6 +48,7 @@ run() {
   else
     echo "FAIL  $name (see $build/$name.log)"
     failed=1
+    [[ -z ${STOP_ON_FAIL:-} ]] || exit 1
   fi
 }
 

@@ -5,18 +5,19 @@ root=$(cd "$(dirname "$0")/../../.." && pwd)
 build="$(cd "$root" && mkdir -p "${BUILD:-build}" && cd "${BUILD:-build}" && pwd)/ring"
 mkdir -p "$build"
 export TMPDIR=/tmp
+cd "$root"
 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --top-module tb_ring --Mdir "$build/obj" --build-jobs 2 -j 2 ${VERILATOR_COVERAGE_FLAGS:-} \
-  "$root/rtl/bdn_pkg.sv" \
-  "$root/rtl/lib/bdn_ram_sp.sv" \
-  "$root/rtl/lib/bdn_ram_1r1w.sv" \
-  "$root/rtl/units/bdn_ring_bank.sv" \
-  "$root/rtl/units/bdn_ring_alloc.sv" \
-  "$root/rtl/units/bdn_ring_index.sv" \
-  "$root/rtl/units/bdn_ring_load.sv" \
-  "$root/rtl/units/bdn_ring.sv" \
-  "$root/rtl/check/bdn_ring_check.sv" \
-  "$root/dv/unit/ring/tb_ring.sv" > "$build/build.log" 2>&1 || {
+  --top-module tb_ring --Mdir "$build/obj" -j "$(nproc)" --output-split 4000 --output-split-cfuncs 500 ${VERILATOR_COVERAGE_FLAGS:-} \
+  rtl/bdn_pkg.sv \
+  rtl/lib/bdn_ram_sp.sv \
+  rtl/lib/bdn_ram_1r1w.sv \
+  rtl/units/bdn_ring_bank.sv \
+  rtl/units/bdn_ring_alloc.sv \
+  rtl/units/bdn_ring_index.sv \
+  rtl/units/bdn_ring_load.sv \
+  rtl/units/bdn_ring.sv \
+  rtl/check/bdn_ring_check.sv \
+  dv/unit/ring/tb_ring.sv > "$build/build.log" 2>&1 || {
   cat "$build/build.log"
   exit 3
 }

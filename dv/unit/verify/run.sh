@@ -9,7 +9,7 @@ export TMPDIR=${TMPDIR:-/tmp}
 cd "$root"
 
 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --build-jobs 2 -Mdir "$build/obj" -o tb_fetch_verify ${VERILATOR_COVERAGE_FLAGS:-} \
+  -j "$(nproc)" --output-split 4000 --output-split-cfuncs 500 -Mdir "$build/obj" -o tb_fetch_verify ${VERILATOR_COVERAGE_FLAGS:-} \
   --top-module tb_fetch_verify \
   rtl/bdn_pkg.sv \
   rtl/units/bdn_fetch_pkg.sv \
@@ -34,6 +34,7 @@ run() {
     failed=$((failed + 1))
     echo "FAIL $name (see $build/$name.log)"
     grep -m 5 -E 'ERROR|Assertion|FAIL' "$build/$name.log" || tail -5 "$build/$name.log"
+    [[ -z ${STOP_ON_FAIL:-} ]] || exit 1
   fi
 }
 

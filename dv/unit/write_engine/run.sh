@@ -11,7 +11,7 @@ mkdir -p "$build"
 cd "$root"
 
 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --build-jobs 2 -Mdir "$build/obj" -o tb_write_path ${VERILATOR_COVERAGE_FLAGS:-} \
+  -j "$(nproc)" --output-split 4000 --output-split-cfuncs 500 -Mdir "$build/obj" -o tb_write_path ${VERILATOR_COVERAGE_FLAGS:-} \
   --top-module tb_write_path \
   rtl/bdn_pkg.sv \
   rtl/lib/bdn_fifo.sv \
@@ -28,7 +28,7 @@ verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   >"$build/build.log" 2>&1 || { tail -40 "$build/build.log"; exit 3; }
 
 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --build-jobs 2 -Mdir "$build/obj_cache" -o tb_header_cache ${VERILATOR_COVERAGE_FLAGS:-} \
+  -j "$(nproc)" --output-split 4000 --output-split-cfuncs 500 -Mdir "$build/obj_cache" -o tb_header_cache ${VERILATOR_COVERAGE_FLAGS:-} \
   --top-module tb_header_cache \
   rtl/bdn_pkg.sv \
   rtl/lib/bdn_fifo.sv \
@@ -52,6 +52,7 @@ run() {
   else
     echo "FAIL  $name (see $build/$name.log)"
     failed=1
+    [[ -z ${STOP_ON_FAIL:-} ]] || exit 1
   fi
 }
 
