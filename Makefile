@@ -10,15 +10,18 @@ CORES := $(shell nproc)
 RTL_F := rtl/bdn_fbc.f
 CHECK_F := rtl/bdn_fbc_check.f
 
-.PHONY: ci ci-checks lint test elab mutants mutants-ci coverage formal formal-ci model synth pnr perf campaign tune clean
+.PHONY: ci ci-checks coverage-build lint test elab mutants mutants-ci coverage formal formal-ci model synth pnr perf campaign tune clean
 
 # What CI runs on every landing. The coverage run is the test run of make
-# test in a coverage build, so the tests run once. After lint and elaboration
-# the proofs, the coverage run and the mutants run side by side, and every
-# proof, test, mutant and compiler takes a slot of one jobserver. The three
-# runners only wait, so the jobserver has three slots more than the cores.
-# Each runner's output is printed whole when it ends.
-ci: lint elab
+# test in a coverage build, so the tests run once. The testbench's coverage
+# build, the longest step before the top-level tests, runs beside lint and
+# elaboration. Then the proofs, the coverage run and the mutants run side by
+# side. Every proof, test, mutant and compiler takes a slot of one jobserver
+# per step, with one slot per core. The three runners of the second step only
+# wait, so that step has three slots more. Each target's output is printed
+# whole when it ends.
+ci:
+	+$(MAKE) --no-print-directory -j$(CORES) -Otarget lint elab coverage-build
 	+$(MAKE) --no-print-directory -j$$(($(CORES) + 3)) -Otarget ci-checks
 
 ci-checks: formal-ci coverage mutants-ci
@@ -46,6 +49,9 @@ mutants:
 
 coverage:
 	bash dv/scripts/run_tests.sh coverage
+
+coverage-build:
+	bash dv/scripts/coverage.sh build
 
 formal:
 	bash dv/formal/run.sh

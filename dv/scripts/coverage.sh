@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Line and branch coverage of rtl/units and rtl/lib over the CI tests, and
 # the cover points of the test plan.
-# Usage: coverage.sh [report], where report merges the last run again
+# Usage: coverage.sh [build | report]. build makes the top-level testbench's
+# coverage build only, and report merges the data of the last run again.
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
@@ -18,6 +19,19 @@ fail() {
 }
 
 command -v verilator_coverage >/dev/null || fail "verilator_coverage is not installed"
+coverage_flags="--coverage-line --coverage-user"
+source dv/scripts/jobs.sh
+cache_init "$root"
+
+# The testbench build alone, which make ci starts beside lint and elaboration
+# because it is the longest step before the top-level tests. The test run
+# below finds it up to date.
+if [[ ${1:-run} == build ]]; then
+  BUILD=$build VERILATOR_COVERAGE_FLAGS=$coverage_flags bash dv/tb/run.sh --build
+  status=$?
+  echo "coverage: testbench build took $((SECONDS - start)) s, status $status"
+  exit $status
+fi
 
 # Data left from an earlier run would be merged as if this run had made it.
 # With "report" the data of the last run is merged again without a rerun.
@@ -29,8 +43,7 @@ if [[ ${1:-run} != report ]]; then
   touch "$stamp"
 
   # Tests, with the coverage builds in their own folder
-  BUILD=$build VERILATOR_COVERAGE_FLAGS="--coverage-line --coverage-user" \
-    bash dv/scripts/run_tests.sh ci
+  BUILD=$build VERILATOR_COVERAGE_FLAGS=$coverage_flags bash dv/scripts/run_tests.sh ci
   tests=$?
   echo "coverage: test run took $((SECONDS - start)) s, status $tests"
 fi
