@@ -39,14 +39,17 @@ done
 if [ $rebuild -eq 1 ]; then
   mkdir -p "$build/obj"
   touch "$stamp.next"
-  # Small C++ files and functions, so that the C++ build spreads over every
-  # core. Under a jobserver Verilator's make takes its slots from it and -j
-  # sets the Verilator threads only. The model and the runtime are built at
-  # -O2, and the code that runs once at start (the __Slow files, with the
-  # coverage point tables) at Verilator's -Os, which compiles much faster.
+  # Small C++ files and functions, each compiled on its own, so that the C++
+  # build spreads over every core. Verilator's grouping of the files left the
+  # testbench classes, whose coroutines compile slowly, in one group that
+  # took minutes after the others had ended. Under a jobserver Verilator's
+  # make takes its slots from it and -j sets the Verilator threads only. The
+  # model and the runtime are built at -O2, and the code that runs once at
+  # start (the __Slow files, with the coverage point tables) at Verilator's
+  # -Os.
   if ! TMPDIR=/tmp verilator --binary --timing --assert --timescale 1ps/1ps \
     --x-assign unique --x-initial unique -j "$(nproc)" \
-    --output-split 4000 --output-split-cfuncs 500 \
+    --output-split 4000 --output-split-cfuncs 500 --output-groups 0 \
     -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2" \
     --top-module bdn_tb_top -I"$root/dv/tb" -I"$root/rtl" \
     ${VERILATOR_COVERAGE_FLAGS:-} -Mdir "$build/obj" "${sources[@]}" "${tb_sources[@]}" >"$build/build.log" 2>&1; then
