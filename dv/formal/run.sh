@@ -63,7 +63,13 @@ run_proof() {
   if ! command -v sby >/dev/null; then
     status=ERROR
   else
-    timeout "$proof_limit" sby -f -d "$work" "$sby_file" "$task" >"$log" 2>&1
+    # The limit is on each process's processor time, so that a proof on a
+    # loaded machine is not cut short. One that never gets its share of the
+    # processor still ends at three times the limit.
+    (
+      ulimit -t "$proof_limit"
+      exec timeout $((proof_limit * 3)) sby -f -d "$work" "$sby_file" "$task"
+    ) >"$log" 2>&1
     rc=$?
     case $rc in
       0) status=PASS ;;
