@@ -64,11 +64,11 @@ run_proof() {
     status=ERROR
   else
     # The limit is on each process's processor time, so that a proof on a
-    # loaded machine is not cut short. One that never gets its share of the
-    # processor still ends at three times the limit.
+    # loaded machine is not cut short. A proof that hangs without using the
+    # processor still ends at ten times the limit.
     (
       ulimit -t "$proof_limit"
-      exec timeout $((proof_limit * 3)) sby -f -d "$work" "$sby_file" "$task"
+      exec timeout $((proof_limit * 10)) sby -f -d "$work" "$sby_file" "$task"
     ) >"$log" 2>&1
     rc=$?
     case $rc in

@@ -44,9 +44,9 @@ run_mutant() {
     return
   fi
   # Each process of the test may use 20 minutes of processor time, and the
-  # whole test an hour, so that a loaded machine does not turn a slow run into
-  # an error
-  (cd "$copy" && ulimit -t 1200 && BUILD=build timeout 3600 bash $test > "$work/$id.log" 2>&1)
+  # whole test two hours, so that a loaded machine does not turn a slow run
+  # into an error
+  (cd "$copy" && ulimit -t 1200 && BUILD=build timeout 7200 bash $test > "$work/$id.log" 2>&1)
   local status=$?
   local took="$((SECONDS - start)) s"
   if [[ $status -eq 1 ]]; then
