@@ -6,14 +6,25 @@ export PYTHONDONTWRITEBYTECODE := 1
 
 BUILD ?= build
 JOBS ?= 4
+CORES := $(shell nproc)
 RTL_F := rtl/bdn_fbc.f
 CHECK_F := rtl/bdn_fbc_check.f
 
-.PHONY: ci lint test elab mutants mutants-ci coverage formal formal-ci model synth pnr netlist-test perf campaign tune clean
+.PHONY: ci ci-checks coverage-build lint test elab mutants mutants-ci coverage formal formal-ci model synth pnr netlist-test perf campaign tune clean
 
 # What CI runs on every landing. The coverage run is the test run of make
-# test in a coverage build, so the tests run once.
-ci: lint elab coverage formal-ci mutants-ci
+# test in a coverage build, so the tests run once. The testbench's coverage
+# build, the longest step before the top-level tests, runs beside lint and
+# elaboration. Then the proofs, the coverage run and the mutants run side by
+# side. Every proof, test, mutant and compiler takes a slot of one jobserver
+# per step, with one slot per core. The three runners of the second step only
+# wait, so that step has three slots more. Each target's output is printed
+# whole when it ends.
+ci:
+	+$(MAKE) --no-print-directory -j$(CORES) -Otarget lint elab coverage-build
+	+$(MAKE) --no-print-directory -j$$(($(CORES) + 3)) -Otarget ci-checks
+
+ci-checks: formal-ci coverage mutants-ci
 
 lint:
 	verilator --lint-only -Wall --top-module bdn_fbc rtl/lint.vlt -f $(RTL_F)
@@ -38,6 +49,9 @@ mutants:
 
 coverage:
 	bash dv/scripts/run_tests.sh coverage
+
+coverage-build:
+	bash dv/scripts/coverage.sh build
 
 formal:
 	bash dv/formal/run.sh
