@@ -205,8 +205,10 @@ module bdn_fetch_check
 
   // Carried fill ends in the queue or the index write register, and in the
   // queue alone
-  assign carried_left = index_wr_valid && index_wr_fill && fill_carried_q.size() != 0
-      && fill_carried_q[0];
+  always_comb begin
+    carried_left = index_wr_valid && index_wr_fill && (fill_carried_q.size() != 0)
+        && fill_carried_q[0];
+  end
   assign carried_queued = carried_pending_q - 3'(carried_left);
 
   always_ff @(posedge clk or negedge rst_n) begin
