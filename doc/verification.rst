@@ -735,9 +735,13 @@ netlists of the other pieces from ``make synth`` pass the netlist reset check
 with the control outputs listed for them, apart from the ring bank, which has
 no reset input and no control output, so the check stops before it starts.
 
-The netlist of the whole block from a run of ``make synth`` on the RTL this
-branch starts from passes the reset check and ``smoke_nv12``, both through
-``make netlist-test``. The netlist keeps 92 submodules of the block and holds
+The netlist of the whole block from a run of ``make synth`` on the RTL before
+the fill path change passes the reset check and ``smoke_nv12``, both through
+``make netlist-test``. The netlist of the committed RTL (590,798 cells) passes
+the reset check with the same 13 control outputs known, and its Verilator
+build for ``smoke_nv12`` was stopped twice by the memory guard of
+``dv/netlist/run_block.sh`` while other jobs shared the machine, so the test
+has not been run on it. The figures below are from the earlier netlist. The netlist keeps 92 submodules of the block and holds
 586,394 cells, 68,540 of them flops (49,041 ``DFFHQx4`` and 19,499
 ``DFFASRHQNx1``), and 140 macros (100 ``fakeregfile_128x64``, 32
 ``fakeram7_2048x39`` and 8 ``fakeregfile_64x64``). The times below are from a
