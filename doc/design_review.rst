@@ -305,10 +305,11 @@ two rows.
        through the fill ready and the fetch engine's index write into the
        ring index's write forwarding.
      - High
-     - None yet. The path must be cut in the RTL, for example by taking the
-       fill ready from registered bank state. Listed in the README's known
-       issues.
-     - ``make synth``
+     - The fill ready is the room of a fill queue in front of the banks, and
+       the index write port leaves a register in the fetch engine, so the
+       forwarding compares registered writes only. The review of that change
+       is below (F1 to F6).
+     - ``make synth`` (``UNIT=bdn_fbc``, +454 ps after ``repair_design``)
 
 Review of the fill path change
 ------------------------------
