@@ -9,16 +9,20 @@ CLOCK = "clk"
 RESET = "rst_n"
 RESET_CYCLES = 8
 RUN_CYCLES = 32
+FLOP_CELL = re.compile(r"^\s*(DFF\w*|DHL\w*|DLL\w*|SDF\w*|ASYNC_DFF\w*)\s", re.M)
 
 
-def read_ports(netlist, unit):
+def module_body(netlist, unit):
     text = Path(netlist).read_text()
     start = re.search(rf"^module\s+{re.escape(unit)}\s*\(", text, re.M)
     if not start:
         sys.exit(f"gen_tb: no module {unit} in {netlist}")
-    end = text.index("endmodule", start.end())
+    return text[start.end():text.index("endmodule", start.end())]
+
+
+def read_ports(netlist, unit):
     ports = []
-    for line in text[start.end():end].splitlines():
+    for line in module_body(netlist, unit).splitlines():
         match = PORT.match(line)
         if match:
             direction, msb, lsb, name = match.groups()
@@ -40,9 +44,18 @@ def main():
     ports = read_ports(netlist, unit)
     names = {name: (direction, width) for direction, name, width in ports}
     controls = read_controls(controls_file, unit)
-    for required in (CLOCK, RESET):
-        if names.get(required, ("", 0))[0] != "input":
-            sys.exit(f"gen_tb: {unit} has no input {required}")
+    if names.get(CLOCK, ("", 0))[0] != "input":
+        sys.exit(f"gen_tb: {unit} has no input {CLOCK}")
+
+    # A unit without a reset input passes only if it holds no flop of its
+    # own and lists no control output, as the ring bank whose state is all
+    # in its RAM macros
+    has_reset = names.get(RESET, ("", 0))[0] == "input"
+    if not has_reset:
+        flops = FLOP_CELL.findall(module_body(netlist, unit))
+        if controls or flops:
+            sys.exit(f"gen_tb: {unit} has no input {RESET} but {len(flops)} flops "
+                     f"and {len(controls)} control outputs")
     for name in controls:
         if names.get(name, ("", 0))[0] != "output":
             sys.exit(f"gen_tb: {unit} has no output {name}")
@@ -73,16 +86,19 @@ def main():
     lines.append("")
     lines.append("  initial begin")
     lines.append(f"    {CLOCK} = 1'b0;")
-    lines.append(f"    {RESET} = 1'bx;")
+    if has_reset:
+        lines.append(f"    {RESET} = 1'bx;")
     for direction, name, _ in ports:
         if direction == "input" and name not in (CLOCK, RESET):
             lines.append(f"    {name} = '0;")
     lines.append("    cycle = 0;")
-    lines.append(f"    #100 {RESET} = 1'b0;")
+    if has_reset:
+        lines.append(f"    #100 {RESET} = 1'b0;")
     lines.append(f"    repeat ({RESET_CYCLES}) @(posedge {CLOCK});")
     lines.append(f"    @(negedge {CLOCK});")
     lines.append("    check_controls(\"in reset\");")
-    lines.append(f"    {RESET} = 1'b1;")
+    if has_reset:
+        lines.append(f"    {RESET} = 1'b1;")
     lines.append(f"    for (cycle = 1; cycle <= {RUN_CYCLES}; cycle = cycle + 1) begin")
     lines.append(f"      @(negedge {CLOCK});")
     lines.append("      check_controls(\"after reset\");")
