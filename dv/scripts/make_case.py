@@ -115,14 +115,32 @@ def raster_rows(height_rows):
         yield 1, pair
 
 
+def plain(entry):
+    return entry == burst(entry["plane"], entry["row"], entry["col"], entry["tiles"])
+
+
 def isolate(bursts, plane, row, col, tiles, rng, limit):
-    """Rebuild the bursts of one row so that one burst covers exactly
-    [col, col + tiles). Returns the index of that burst."""
-    first = next(i for i, b in enumerate(bursts) if b["plane"] == plane and b["row"] == row)
-    last = max(i for i, b in enumerate(bursts) if b["plane"] == plane and b["row"] == row)
-    width = bursts[last]["col"] + bursts[last]["tiles"]
+    """Rebuild the plain bursts of one row around [col, col + tiles) so that
+    one burst covers exactly that range, and return its index. The bursts of
+    earlier edits stay, so several edits can share a row. A row without
+    earlier edits is split exactly as before."""
+    def free(index):
+        entry = bursts[index]
+        return entry["plane"] == plane and entry["row"] == row and plain(entry)
+
+    touched = [i for i, b in enumerate(bursts) if b["plane"] == plane and b["row"] == row and
+               b["col"] < col + tiles and col < b["col"] + b["tiles"]]
+    if not touched or not all(free(i) for i in touched) or touched != list(range(touched[0], touched[-1] + 1)):
+        raise ValueError(f"tiles {col} to {col + tiles - 1} of plane {plane} row {row} meet an earlier edit")
+    first, last = touched[0], touched[-1]
+    while first > 0 and free(first - 1):
+        first -= 1
+    while last + 1 < len(bursts) and free(last + 1):
+        last += 1
+    start = bursts[first]["col"]
+    end = bursts[last]["col"] + bursts[last]["tiles"]
     middle = burst(plane, row, col, tiles)
-    rebuilt = split_row(rng, plane, row, 0, col, limit) + [middle] + split_row(rng, plane, row, col + tiles, width, limit)
+    rebuilt = split_row(rng, plane, row, start, col, limit) + [middle] + split_row(rng, plane, row, col + tiles, end, limit)
     bursts[first:last + 1] = rebuilt
     return bursts.index(middle)
 
