@@ -234,18 +234,21 @@ at once. The run also fails when a test fails, when a run leaves no data file
 file with procedural code has no data at all.
 
 The cover points of the test plan are ``cover property`` statements in
-``dv/tb/checkers``. ``bdn_tb_cover`` is bound into ``bdn_fbc`` and
-``bdn_tb_cover_write`` into each write tracker, and both take their signals
-from inside the units by hierarchical reference. ``bdn_tb_cover_codec`` is
-bound into the compressor, in the top-level testbench and in the compressor
-bench, because the record sizes at the raw size come from the directed tiles
-of that bench. ``bdn_tb_cover_fill_end`` counts an event of the testbench
-itself, the reads that it times against a fill's last beat. A point bound
-into several instances counts the hits of all of them. The run fails when a
-cover point has no hit or does not reach the data, and names the point. The
-report gives the hits of each point and the runs that hit it. Every point
-except ``c_reset_traffic`` counts only while the reset is released, because
-the flops start from random values.
+``dv/tb/checkers``, and one in the aperture's bound checker in ``rtl/check``.
+``bdn_tb_cover`` is bound into ``bdn_fbc`` and ``bdn_tb_cover_write`` into
+each write tracker, and both take their signals from inside the units by
+hierarchical reference. ``bdn_tb_cover_codec`` is bound into the compressor,
+in the top-level testbench and in the compressor bench, because the record
+sizes at the raw size come from the directed tiles of that bench.
+``bdn_tb_cover_fill_end`` counts an event of the testbench itself, the reads
+that it times against a fill's last beat. ``c_write_fault_wait`` is counted in
+the top-level testbench and in the aperture bench, and only the bench reaches
+it, because at the top level an aperture record never waits long enough for
+the next rejected burst. A point bound into several instances counts the hits
+of all of them. The run fails when a cover point has no hit or does not reach
+the data, and names the point. The report gives the hits of each point and the
+runs that hit it. Every point except ``c_reset_traffic`` counts only while the
+reset is released, because the flops start from random values.
 
 Each of the twelve fault causes has its own point, counted when a record of
 that cause enters the fault log (``c_cause_crc``, ``c_cause_length``,
@@ -313,6 +316,9 @@ Cover point                  What it shows                                 Hit b
                              cycles before it
 ``c_fault_log_full``         A fault record dropped and counted because    ``fault_backlog``
                              the log is full
+``c_write_fault_wait``       A codec write burst held in setup because     aperture bench
+                             the aperture's fault queue is full, counted   (``fault_port_wait_case``)
+                             once per burst
 ===========================  ============================================  =================================
 
 Cases planned and not yet built

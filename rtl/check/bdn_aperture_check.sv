@@ -46,6 +46,7 @@ module bdn_aperture_check
     input logic                                            apt_job_fault_valid,
     input fault_record_t                                   apt_job_fault,
     input logic                                            job_apt_fault_ready,
+    input logic                                            write_fault_wait,
     input logic          [                            8:0] write_beats_left,
     input logic          [$clog2(READS_OUTSTANDING+1)-1:0] read_outstanding,
     input logic          [$clog2(READS_OUTSTANDING+1)-1:0] route_count
@@ -169,6 +170,10 @@ module bdn_aperture_check
         (dcp_beat_q[d] == (depth10 ? 4'd15 : 4'd7)));
   end
 
+  // A burst held in setup by a full fault queue, counted once per burst
+  c_write_fault_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(write_fault_wait));
+
 endmodule
 
 bind bdn_aperture bdn_aperture_check u_aperture_check (
@@ -212,6 +217,7 @@ bind bdn_aperture bdn_aperture_check u_aperture_check (
     .apt_job_fault_valid(apt_job_fault_valid),
     .apt_job_fault      (apt_job_fault),
     .job_apt_fault_ready(job_apt_fault_ready),
+    .write_fault_wait   (u_write.state_q == u_write.BURST_SETUP && !u_write.fault_push_ready),
     .write_beats_left   (u_write.beats_left_q),
     .read_outstanding   (u_read.outstanding_q),
     .route_count        (u_read.route_count)

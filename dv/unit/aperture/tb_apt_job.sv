@@ -1496,6 +1496,173 @@ module tb_apt_job;
     $display("filter case done");
   endtask
 
+  // The other five sources each hold a record in every cycle while
+  // one-beat partial writes arrive. Job control then takes an aperture record
+  // every sixth cycle while a rejected burst needs five, so the aperture's
+  // fault queue fills and the bursts behind it wait in setup.
+  localparam int PORT_WAIT_BURSTS = 64;
+  bit sources_busy = 1'b0;
+
+  function automatic fault_cause_e busy_cause(input int source);
+    case (source)
+      1: return CAUSE_WRITE_ERROR;
+      2: return CAUSE_HEADER_READ;
+      3: return CAUSE_READ_ERROR;
+      default: return CAUSE_CRC;
+    endcase
+  endfunction
+
+  // A new tile in every record, so that each passes the filter
+  task automatic busy_source(input int source);
+    int count = 0;
+    @(negedge clk);
+    while (sources_busy) begin
+      drive_source(source, 1'b1, fault(1'b1, count, source, busy_cause(source), 8'h5a));
+      do @(posedge clk); while (!source_ready(source));
+      @(negedge clk);
+      count++;
+    end
+    drive_source(source, 1'b0, '0);
+  endtask
+
+  task automatic fault_port_wait_case();
+    logic [31:0] overflow_before;
+    logic [31:0] overflow_after;
+    fault_record_t taken[$];
+    fault_record_t partial[$];
+    fault_record_t expected;
+    bit watching = 1'b1;
+    bit waiting = 1'b0;
+    int waits = 0;
+    int waited;
+
+    setup_job(1'b0, 4, 4, 8'h90);
+    apb_write(12'h004, 32'h1);
+    wait_accept();
+    drain_log();
+    apb_write(12'h00C, 32'h0000_000f);
+    apb_read(12'h01C, overflow_before);
+    cmp_seen.delete();
+    b_seen.delete();
+
+    fork
+      // Records in grant order, and the bursts that wait in setup
+      while (watching) begin
+        bit setup_full;
+        @(posedge clk);
+        if (apt_job_fault_valid && job_apt_fault_ready) taken.push_back(apt_job_fault);
+        if (wre_job_fault_valid && job_wre_fault_ready) taken.push_back(wre_job_fault);
+        if (hdr_job_fault_valid && job_hdr_fault_ready) taken.push_back(hdr_job_fault);
+        if (fch_job_fault_valid && job_fch_fault_ready) taken.push_back(fch_job_fault);
+        for (int d = 0; d < DECOMPRESSORS; d++) begin
+          if (dcp_job_fault_valid[d] && job_dcp_fault_ready[d]) taken.push_back(dcp_job_fault[d]);
+        end
+        setup_full = u_aperture.u_write.state_q == u_aperture.u_write.BURST_SETUP &&
+            !u_aperture.u_write.fault_push_ready;
+        if (setup_full && !waiting) waits++;
+        waiting = setup_full;
+      end
+
+      begin
+        sources_busy = 1'b1;
+        fork
+          busy_source(1);
+          busy_source(2);
+          busy_source(3);
+          busy_source(4);
+          busy_source(5);
+          begin
+            settle(20);
+
+            // Addresses run ahead of the data, so only the aperture paces
+            // the bursts
+            fork
+              begin
+                @(negedge clk);
+                for (int n = 0; n < PORT_WAIT_BURSTS; n++) begin
+                  awvalid = 1'b1;
+                  awaddr = tile_addr(1'b0, at(0, 0, n % 4), 1'b0) + 32'd16;
+                  awlen = 8'd0;
+                  awsize = AXI_SIZE_16;
+                  awburst = AXI_BURST_INCR;
+                  awid = 6'(n);
+                  do @(posedge clk); while (!awready);
+                  @(negedge clk);
+                end
+                awvalid = 1'b0;
+              end
+              begin
+                @(negedge clk);
+                for (int n = 0; n < PORT_WAIT_BURSTS; n++) begin
+                  wvalid = 1'b1;
+                  wdata  = {4{32'(n)}};
+                  wstrb  = '1;
+                  wlast  = 1'b1;
+                  do @(posedge clk); while (!wready);
+                  @(negedge clk);
+                end
+                wvalid = 1'b0;
+                wlast  = 1'b0;
+              end
+            join
+            waited = 0;
+            while (b_seen.size() < PORT_WAIT_BURSTS && waited < 2000) begin
+              @(posedge clk);
+              waited++;
+            end
+            sources_busy = 1'b0;
+          end
+        join
+        settle(8);
+        watching = 1'b0;
+      end
+    join
+
+    $display("fault port wait: %0d of %0d partial writes waited in setup, %0d records taken",
+             waits, PORT_WAIT_BURSTS, taken.size());
+    if (waits < PORT_WAIT_BURSTS / 2)
+      fail($sformatf("only %0d partial writes waited for the fault port", waits));
+
+    // Responses, invalidations and the aperture's records in burst order
+    if (b_seen.size() != PORT_WAIT_BURSTS)
+      fail($sformatf("%0d responses to %0d partial writes", b_seen.size(), PORT_WAIT_BURSTS));
+    foreach (b_seen[n]) begin
+      if (b_seen[n] !== {n[0], AXI_RESP_SLVERR})
+        fail($sformatf("partial write %0d answered %0h", n, b_seen[n]));
+    end
+    b_seen.delete();
+    for (int n = 0; n < PORT_WAIT_BURSTS; n++) expect_invalidation(at(0, 0, n % 4));
+    if (cmp_seen.size() != 0) fail("partial writes sent more than one invalidation each");
+    foreach (taken[i]) if (taken[i].cause == CAUSE_PARTIAL_WRITE) partial.push_back(taken[i]);
+    if (partial.size() != PORT_WAIT_BURSTS)
+      fail($sformatf("%0d partial-write records for %0d bursts", partial.size(), PORT_WAIT_BURSTS));
+    foreach (partial[n]) begin
+      expected = fault(1'b0, 0, n % 4, CAUSE_PARTIAL_WRITE, 8'h90);
+      if (partial[n] !== expected)
+        fail($sformatf("record of partial write %0d is %0h, expected %0h", n, partial[n], expected
+             ));
+    end
+
+    // The log keeps the first 32 records taken and counts the rest
+    apb_read(12'h01C, overflow_after);
+    if (overflow_after - overflow_before != 32'(taken.size() - 32))
+      fail($sformatf(
+           "FAULT_OVERFLOW grew by %0d, %0d expected",
+           overflow_after - overflow_before,
+           taken.size() - 32
+           ));
+    for (int i = 0; i < 32 && i < taken.size(); i++) begin
+      expect_fault(taken[i].pos, taken[i].tag, taken[i].cause, taken[i].recovered);
+    end
+    expect_log_empty();
+
+    apb_write(12'h004, 32'h2);
+    settle(8);
+    apb_expect(12'h008, 32'h0);
+    apb_write(12'h00C, 32'h0000_000f);
+    $display("fault port wait case done");
+  endtask
+
   // Traffic counters from driven events, several fields in one cycle
   task automatic event_counter_case();
     for (int n = 0; n < 400; n++) begin
@@ -1895,6 +2062,7 @@ module tb_apt_job;
     frame_parity_case();
     frame_switch_sweep();
     filter_case();
+    fault_port_wait_case();
 
     // A full log drops and counts
     apb_write(12'h00C, 32'hf);

@@ -96,7 +96,8 @@ of APB: valid held until ready, payload stable while stalled, WLAST and RLAST
 on the right beat, known valids, and every valid low in reset.
 The cover modules next to them (`bdn_tb_cover*.sv`) hold the cover points
 of the test plan, which `make coverage` counts (see the Coverage section of
-the verification document).
+the verification document). One more point, `c_write_fault_wait`, sits in
+the aperture's checker in `rtl/check`.
 
 ## Tests
 
