@@ -366,7 +366,7 @@ model was then aligned with the RTL as built, and it found F6.
        decoded while its prefetch fill is in flight.
      - Low
      - None. Listed in the README's known issues.
-     - Not covered
+     - ``verify_fill``, which fails and is listed as a known failure
    * - F5
      - If only the ring's own registered copy of the write were compared, a
        lookup that reads the index in the cycle before the write would be

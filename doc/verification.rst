@@ -141,6 +141,11 @@ Test                      What it checks
                           with SLVERR once the window reaches it and read inside
                           it, none of which may log, count or raise the
                           interrupt, while a fault of another tile does
+``verify_fill``           Corrupt tiles read as misses while their header row
+                          read is held, and verified while their prefetch fill
+                          is held. Later reads after the fill's end must be
+                          concealed at lookup with no second verify read, and
+                          each tile logs one record
 ``apb_after_reset``       An APB write set up at the first, second and third
                           rising edge after reset, each in a reset of its own,
                           with a codec write and read at the same edge
@@ -186,6 +191,8 @@ A record whose prefix disagrees with a valid header is read once more with
 the sector count that the prefix implies. The check takes a record read of
 that length as a verify read, allows one per request of the tile after the
 request, and adds it to the bounds of ``RECORD_READS`` and ``SECTORS_READ``.
+A case can set a lower limit per tile and job (``verify_limit``), which
+``verify_fill`` sets to one.
 Only a request of a tile that can be faulted is concealed at lookup, so the
 bound of ``TILES_FAULTED`` counts the requests of tiles with an invalid header,
 of rows and header lines whose header read fails, of tiles whose record the

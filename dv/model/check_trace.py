@@ -99,7 +99,8 @@ def load_spec(entry):
                              sectors, target_sectors, entry["exact_writes"], faulted,
                              tuple(entry["hit_latency"]) if entry.get("hit_latency") else None,
                              decode_faulted=decoded, verify=verify,
-                             settle_expect=tuple(tuple(tile) for tile in entry.get("settle_expect", [])))
+                             settle_expect=tuple(tuple(tile) for tile in entry.get("settle_expect", [])),
+                             verify_limit=entry.get("verify_limit", 0))
 
 
 def main(argv=None):

@@ -498,6 +498,7 @@ def tiering_entry(job, index, folder, previous, out):
         "faulted": sorted(faulted),
         "hit_latency": job.get("check_hit_latency"),
         "settle_expect": job.get("settle_expect", []),
+        "verify_limit": job.get("verify_limit", 0),
     }
 
 

@@ -100,6 +100,7 @@ class JobSpec:
     decode_faulted: set = field(default_factory=set)
     verify: dict = field(default_factory=dict)
     settle_expect: tuple = ()
+    verify_limit: int = 0
     model: tiering.JobTiering = None
     start: int = 0
     end: int = 0
@@ -329,6 +330,13 @@ class Checker:
                         self.error(f"{name}: verify read of tile {tile} at cycle {access.cycle} with "
                                    f"{len(before)} requests before it")
                         break
+                if verifies:
+                    self.notes.append(f"{name}: tile {tile} verify reads at cycles "
+                                      f"{', '.join(str(a.cycle) for a in verifies)}")
+                if spec.verify_limit and len(verifies) > spec.verify_limit:
+                    self.error(f"{name}: tile {tile} has {len(verifies)} verify reads (cycles "
+                               f"{', '.join(str(a.cycle) for a in verifies)}), the case allows "
+                               f"{spec.verify_limit} per tile and job")
                 spec.verify_reads += len(verifies)
                 spec.verify_sectors += implied * len(verifies)
                 if not accesses:

@@ -145,6 +145,7 @@ the verification document).
 | `retire_both_planes` | A 64x2048 frame whose first fills of luma row 1 and chroma row 0 are held for 2,500 cycles, moves of both windows onto those rows within a few reads, then skips of both planes far down followed by moves of both | Tiering check; the dispatch arm for both planes freeing at once, which `make coverage` shows |
 | `reject_fault_backlog` | Sixteen groups of four back-to-back single-tile writes rejected for a missing strobe while six failed header rows of a 64-tile frame stream 384 records, with the log read only at the end | Records plus `FAULT_OVERFLOW` count each faulted tile and each rejected burst once, `FAULT_COUNT` per cause, `REFUSED_WRITES` |
 | `ecc_saturate` | One bit flipped in every ring word (`bdn_tb_ring_sweep`) once the whole reference is in the ring, then every tile read once with isolated reads in the first job, and twice at full rate on five-sector records in the second | Every read a ring hit, `ECC_CORRECTED` equal to the words of the loaded records (twice the header's sector count per tile request) |
+| `verify_fill` | Three tiles per job with a header sector swap or a prefix length fault. The header row read of each tile's row is held so that the codec's read of the tile misses, the miss's record read is held until the tile's prefetch fill has been issued, and the fill is held until the verify read has ended and the fault is logged. The tile is then read with the fill still held, 12 to 96 cycles after the fill's last beat and twice more 600 cycles apart, then the whole frame is read, at 8 bits with concealment and at 10 bits with SLVERR | The first read a miss, one record per tile with the interrupt, `FAULT_COUNT` per cause, the two late reads concealed at lookup (`TILES_FAULTED`), one verify read and two record reads (miss and fill) per tile and job, and `verify_limit` 1 in the trace check |
 | `perf_p010` | 1920x1088 P010 frame written at full rate, then read back at full rate | At least 3.8 samples per clock compressing and 7.2 decompressing |
 | `campaign_ci` | 300 injected faults over 8 jobs (see Fault campaign) | Every fault record, the read data of every reference tile, the target images, `FAULT_COUNT`, `STALE_COUNT` |
 | `detection_ci` | 1,000 corruptions of 4 to 16 record bits over 7 jobs | The same, and the detection figure |
@@ -202,8 +203,9 @@ concealed tiles are expected with SLVERR on every beat.
 A case with `scenario` runs a directed sequence from `bdn_tb_directed.svh`
 instead of the plain job loop (`abort`, `abort_switch`, `registers`,
 `counters`, `backlog`, `stale`, `parity`, `shadow_rewrite`, `log_race`, and in
-`bdn_tb_extra.svh` `once_irq`, `apb_reset` and `ecc_sweep`), with
-`scenario_args` as its numbers. The
+`bdn_tb_extra.svh` `once_irq`, `apb_reset` and `ecc_sweep`, and in
+`bdn_tb_verify_fill.svh` `verify_fill`, whose numbers are the offsets of the
+reads after each fill's last beat), with `scenario_args` as its numbers. The
 abort checks are: the reads outstanding at the abort return each tile whole
 with OKAY or as concealment with SLVERR, a read and a write presented after
 the abort get SLVERR, `abort_done` is raised and `STATUS` is idle, no DRAM
@@ -220,6 +222,7 @@ although a request whose valid was already up completes its handshake.
 | `fill_end_quiet` | Hold the job's other reads until every timed read has returned |
 | `min_merged` | Least growth of `TILES_MERGED` over the job |
 | `exact_writes` | Set to false when write IDs may be reused while a response is held, so that some writes of the job time out and are written again, and the sectors of its record writes are not compared with the model's records |
+| `verify_limit` | Most verify reads of one tile in the job that the trace check accepts, 0 (the default) for one per request of the tile |
 
 `expect_stale` at the top of a case gives the expected `STALE_COUNT`, and
 `counters` (on unless set to false) reads and checks the bandwidth and tile
