@@ -361,6 +361,27 @@ class CheckerTest(unittest.TestCase):
         trace.done()
         self.assertIn("worst 40 cycles", " ".join(trace.check(job_spec)))
 
+    def test_hit_latency_after_miss_below_window(self):
+        job_spec = spec()
+        job_spec.hit_latency = (24, 40)
+        trace = TraceBuilder()
+        trace.fill_window(0, range(4))
+        trace.fill_window(1, range(2))
+        for gap in (1000, 0, 0, 0):
+            trace.request(0, 12, 0, gap=gap)
+            trace.lines.append(f"B {trace.cycle + 300}")
+        trace.lines.append(f"R {trace.cycle} {LUMA_HEADER + 128 * 12:010x} 0 3")
+        trace.cycle += 10
+        trace.record(0, 12, 0)
+        trace.cycle += 1000
+        trace.fill_window(0, range(11, 15))
+        trace.request(0, 12, 0, gap=50)
+        trace.lines.append(f"B {trace.cycle + 39}")
+        trace.request(0, 13, 1, gap=1000)
+        trace.lines.append(f"B {trace.cycle + 7}")
+        trace.done()
+        self.assertEqual(trace.check(job_spec), [])
+
     def test_counters_missing(self):
         trace = clean_trace()
         trace.done()

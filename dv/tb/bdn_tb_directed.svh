@@ -7,26 +7,35 @@
 // accepted, which is when a reused tracker has not yet issued its read. With
 // a latency it goes out that much later, at a time when no read of that ID
 // is outstanding, and reads are held while it is sent.
+//
+// The fetch engine may not give the tracker another read for the rest of
+// the job, so an echo that has waited ECHO_WAIT cycles for its AR is sent
+// the late way instead. Otherwise it would hold up the echoes behind it.
 class bdn_tb_dram_echo extends bdn_tb_dram;
+  localparam longint ECHO_WAIT = 1000;
+
   bdn_tb_dram_txn echo;
   bit             echo_wait_ar;
+  longint         echo_wait_since;
   bit             echo_in_flight;
   bit             echo_holds_ar;
   longint         echo_due;
-  bdn_tb_dram_txn echo_queue       [$];
-  int             echo_latency     [$];
+  bdn_tb_dram_txn echo_queue             [$];
+  int             echo_latency           [$];
   bit             ar_allow;
   int             echoes_sent;
+  int             echoes_before_ar;
+  int             echoes_moved;
   bit             quiet;
   int             late_accesses;
   longint         abort_cycle;
   bit             ar_was_valid;
   bit             aw_was_valid;
-  longint         last_aw_cycle    [longint];
+  longint         last_aw_cycle[longint];
 
   // Counter figures by buffer
-  longint         reference_headers[$];
-  longint         reference_data   [$];
+  longint         reference_headers      [$];
+  longint         reference_data         [$];
   longint         sectors_written;
   longint         sectors_read;
   longint         record_reads;
@@ -40,6 +49,8 @@ class bdn_tb_dram_echo extends bdn_tb_dram;
     echo_due = -1;
     ar_allow = 1'b0;
     echoes_sent = 0;
+    echoes_before_ar = 0;
+    echoes_moved = 0;
     quiet = 1'b0;
     late_accesses = 0;
     abort_cycle = -1;
@@ -80,8 +91,12 @@ class bdn_tb_dram_echo extends bdn_tb_dram;
   function void start_echo();
     if (echo_in_flight || echo_wait_ar || echo_due >= 0 || echo_queue.size() == 0) return;
     echo = echo_queue.pop_front();
-    if (echo_latency[0] > 0) echo_due = now + longint'(echo_latency[0]);
-    else echo_wait_ar = 1'b1;
+    if (echo_latency[0] > 0) begin
+      echo_due = now + longint'(echo_latency[0]);
+    end else begin
+      echo_wait_ar = 1'b1;
+      echo_wait_since = now;
+    end
     void'(echo_latency.pop_front());
   endfunction
 
@@ -155,6 +170,7 @@ class bdn_tb_dram_echo extends bdn_tb_dram;
         echo_in_flight = 1'b1;
         echo_holds_ar  = 1'b1;
         echoes_sent++;
+        echoes_before_ar++;
         $display("[tb] dram: response of id %0d at %010h sent again at cycle %0d, AR %010h held",
                  echo.id, echo.addr, now, vif.araddr);
       end else begin
@@ -162,6 +178,17 @@ class bdn_tb_dram_echo extends bdn_tb_dram;
       end
     end
     if (vif.arvalid && vif.arready) ar_allow = 1'b0;
+
+    // No AR of the echo's ID in time
+    if (echo_wait_ar && now - echo_wait_since >= ECHO_WAIT) begin
+      echo_wait_ar = 1'b0;
+      ar_allow = 1'b0;
+      echo_due = now;
+      echoes_moved++;
+      $display(
+          "[tb] dram: no AR of id %0d within %0d cycles, its echo goes out when the id is idle",
+          echo.id, ECHO_WAIT);
+    end
 
     super.tick(cycle);
 
@@ -185,6 +212,10 @@ class bdn_tb_dram_echo extends bdn_tb_dram;
     if (echo_wait_ar && !ar_allow) vif.arready <= 1'b0;
     if (echo_holds_ar) vif.arready <= 1'b0;
     injected_r_beat <= r_busy && r_current == echo;
+  endfunction
+
+  function bit echo_idle();
+    return !echo_wait_ar && !echo_in_flight && echo_due < 0 && echo_queue.size() == 0;
   endfunction
 
   function bit id_busy(int id);
@@ -765,7 +796,7 @@ class bdn_tb_directed extends bdn_tb_env;
   endtask
 
   task automatic finish();
-    while (!codec.idle()) @(posedge vif.clk);
+    while (!codec.idle() || !echo_dram.echo_idle()) @(posedge vif.clk);
     clocks(100);
     final_checks();
   endtask
@@ -1024,9 +1055,12 @@ class bdn_tb_directed extends bdn_tb_env;
     if (cfg.scenario == "stale" && echo_dram.echoes_sent != cfg.expect_stale)
       error($sformatf(
             "%0d responses sent twice, %0d planned", echo_dram.echoes_sent, cfg.expect_stale));
+    if (cfg.scenario == "stale" && echo_dram.echoes_before_ar == 0)
+      error("no response was sent again ahead of its tracker's next read");
     if (!echo_dram.drained()) error("DRAM model still holds responses the block never took");
-    $display("[tb] %0d fault records around aborts, %0d stale responses sent", tolerated,
-             echo_dram.echoes_sent);
+    $display(
+        "[tb] %0d fault records around aborts, %0d stale responses sent, %0d ahead of an AR, %0d moved",
+        tolerated, echo_dram.echoes_sent, echo_dram.echoes_before_ar, echo_dram.echoes_moved);
     if (abort_done_seen || cfg.scenario.substr(0, 4) == "abort")
       $display(
           "[tb] tiles outstanding at the abort: %0d returned with data, %0d concealed",

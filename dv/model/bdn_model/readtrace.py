@@ -380,7 +380,8 @@ class Checker:
         self.check_settle(spec, model, requests, by_tile, [a for a in reads if a.kind == "header_row"])
         if spec.hit_latency:
             landed = {tile: fill.cycle for fill, tile, _ in fills}
-            self.check_hit_latency(spec, codec, landed, resident)
+            records = {tile: [a.cycle for a in accesses] for tile, accesses in by_tile.items()}
+            self.check_hit_latency(spec, codec, landed, records, resident)
         self.notes.append(
             f"{name}: {len(requests)} tile requests, window first rows luma {model.windows[0].first} chroma "
             f"{model.windows[1].first}, {sum(len(range(s.retired.start, s.retired.stop)) for s in model.steps)} "
@@ -447,19 +448,29 @@ class Checker:
             self.notes.append(f"{name}: pause after the request of tile {tile} from cycle {start} to {end} "
                               f"checked, rows {rows} of plane {plane} filled")
 
-    def check_hit_latency(self, spec, codec, landed, resident):
+    def check_hit_latency(self, spec, codec, landed, records, resident):
         """First-beat latency of the reads that the model knows are ring hits:
         every tile filled long before the read and its row still in the
         window."""
         name = f"job {spec.index}"
         latencies = []
         others = []
+
+        # A miss read of a tile below the window can come before the window
+        # reaches it, and the trace then takes it for the fill. Any record
+        # read of the tile from LANDED cycles before the AR up to the first
+        # beat makes the read a merge or a miss.
+        def known_hit(tile, cycle, latency):
+            if landed.get(tile, cycle) > cycle - LANDED:
+                return False
+            return not any(cycle - LANDED < read <= cycle + latency for read in records.get(tile, []))
+
         for _, cycle, plane, row, col, tiles, latency in codec:
             if latency is None:
                 self.error(f"{name}: codec read at cycle {cycle} has no first beat in the trace")
                 continue
             tiles_in = [(plane, row, col + t) for t in range(tiles)]
-            if all(landed.get(tile, cycle) <= cycle - LANDED and resident(plane, row, cycle, 0) for tile in tiles_in):
+            if all(known_hit(tile, cycle, latency) and resident(plane, row, cycle, 0) for tile in tiles_in):
                 latencies.append(latency)
             elif latency is not None:
                 others.append(latency)

@@ -126,7 +126,7 @@ the verification document).
 | `abort_reads` | Abort once 32 DRAM reads are outstanding and a record write retry is pending, then a normal job | See the abort checks below |
 | `abort_switch` | Abort while a job drains with the next job armed, then a 10-bit job | Armed job dropped, see the abort checks below |
 | `abort_timeouts` | Abort with fills, misses and header row reads whose responses come just before and just after the read timeout | `STALE_COUNT` for the late ones, see the abort checks below |
-| `stale_response` | The DRAM model sends a read response a second time once the same ID is presented again and before it is accepted (three times per job), and once some hundred cycles later while no read of that ID is outstanding, at both depths | `STALE_COUNT`, no fault and no wrong data anywhere |
+| `stale_response` | The DRAM model sends a read response a second time once the same ID is presented again and before it is accepted (three times per job), and once some hundred cycles later while no read of that ID is outstanding, at both depths. A duplicate whose ID is not presented again within 1,000 cycles is sent the second way | `STALE_COUNT`, at least one duplicate ahead of an AR, no fault and no wrong data anywhere |
 | `registers` | Reset values, PSLVERR for read-only, write-only and unmapped offsets, byte strobes, ten reads that each break one burst rule, then three jobs each armed while the one before runs, the next frame's first write and read presented in the first cycle after the last write response | Nothing changed by a refused write, `ILLEGAL_READS`, shadow and active copy apart while armed |
 | `counters` | Two jobs with faults of four causes and a rejected burst, with interrupt handling as firmware does it | `FAULT_COUNT` per cause against the records, the refused-write and bandwidth counters against the DRAM model's figures, the tile counters against the tile requests |
 | `region_full` | A 64-sector luma region against a 16-row window while chroma prefetches freely, raster reads with pauses, then the planes swapped at 10 bits | Tiering check: no region overflow, the window's raster prefix filled after each pause |
@@ -214,7 +214,7 @@ may be presented later than 64 cycles after the abort is written (the
 allowance of the tiering check for requests already in the pipeline),
 although a request whose valid was already up completes its handshake.
 | `read_steps` | An explicit read plan (read pattern `plan`): `["rows", plane, first, last, wait]`, `["tile", plane, row, col, tiles, wait, idle]` and `["pause", cycles]` |
-| `check_hit_latency` | Worst and 99th percentile first-beat latency of the reads that the tiering model knows are ring hits |
+| `check_hit_latency` | Worst and 99th percentile first-beat latency of the reads that the tiering model knows are ring hits. A tile counts when its fill was issued at least 600 cycles before the read and no record read of it falls between then and the read's first beat, because a miss read of a tile below the window can look like its fill in the trace |
 | `settle_expect` | Tiles `[plane, row, col]` whose first request must be followed by a codec pause long enough for the tiering check's pause rule. The check fails when the pause is too short, and it also asks that the header row of every row of the filled window prefix has been read by the end of the pause |
 | `fill_end_reads` | Reads timed against a fill's end, each `[plane, row, col, offset]` (see below) |
 | `fill_end_quiet` | Hold the job's other reads until every timed read has returned |
