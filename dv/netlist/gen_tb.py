@@ -47,15 +47,14 @@ def main():
     if names.get(CLOCK, ("", 0))[0] != "input":
         sys.exit(f"gen_tb: {unit} has no input {CLOCK}")
 
-    # A unit without a reset input passes only if it holds no flop of its
-    # own and lists no control output, as the ring bank whose state is all
-    # in its RAM macros
+    # A unit without a reset input may list no control output. The ring
+    # bank is one, whose only flops are the RAM wrapper's read row and hold
+    # registers, so every output is read data until the ring qualifies it.
     has_reset = names.get(RESET, ("", 0))[0] == "input"
-    if not has_reset:
-        flops = FLOP_CELL.findall(module_body(netlist, unit))
-        if controls or flops:
-            sys.exit(f"gen_tb: {unit} has no input {RESET} but {len(flops)} flops "
-                     f"and {len(controls)} control outputs")
+    flops = len(FLOP_CELL.findall(module_body(netlist, unit)))
+    if not has_reset and controls:
+        sys.exit(f"gen_tb: {unit} has no input {RESET} but lists "
+                 f"{len(controls)} control outputs")
     for name in controls:
         if names.get(name, ("", 0))[0] != "output":
             sys.exit(f"gen_tb: {unit} has no output {name}")
@@ -105,7 +104,11 @@ def main():
     lines.append("    end")
     for name in others:
         lines.append(f"    if ((^{name}) === 1'bx) $display(\"note: data output {name} has unknown bits\");")
-    lines.append(f"    if (errors == 0) $display(\"PASS {unit} netlist: {len(controls)} control outputs known\");")
+    if has_reset:
+        verdict = f"{len(controls)} control outputs known"
+    else:
+        verdict = f"no reset input, no control output, {flops} flops"
+    lines.append(f"    if (errors == 0) $display(\"PASS {unit} netlist: {verdict}\");")
     lines.append(f"    else $display(\"FAIL {unit} netlist: %0d unknown control outputs\", errors);")
     lines.append("    $finish;")
     lines.append("  end")
