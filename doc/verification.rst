@@ -155,6 +155,10 @@ Test                      What it checks
                           reference read once with isolated reads, and twice
                           at full rate on five-sector records, with
                           ``ECC_CORRECTED`` against the words loaded
+``ecc_paced_reads``       One bit flipped in every ring word, then the 8-bit
+                          reference read once as single-tile reads one every
+                          eight cycles, which loads 1.25 corrected words per
+                          cycle, with ``ECC_CORRECTED`` against the words loaded
 ``perf_p010``             A 1920x1088 P010 frame with DRAM latency 100 to 250
 ``campaign_ci``           300 injected faults over full jobs (corrupt records and
                           headers, error, dropped and late responses, ring
@@ -234,7 +238,8 @@ at once. The run also fails when a test fails, when a run leaves no data file
 file with procedural code has no data at all.
 
 The cover points of the test plan are ``cover property`` statements in
-``dv/tb/checkers``. ``bdn_tb_cover`` is bound into ``bdn_fbc`` and
+``dv/tb/checkers``, except ``c_corrected_backlog``, which sits in the ring's
+bound checker in ``rtl/check``. ``bdn_tb_cover`` is bound into ``bdn_fbc`` and
 ``bdn_tb_cover_write`` into each write tracker, and both take their signals
 from inside the units by hierarchical reference. ``bdn_tb_cover_codec`` is
 bound into the compressor, in the top-level testbench and in the compressor
@@ -313,6 +318,9 @@ Cover point                  What it shows                                 Hit b
                              cycles before it
 ``c_fault_log_full``         A fault record dropped and counted because    ``fault_backlog``
                              the log is full
+``c_corrected_backlog``      Corrected ring words 1,023 ahead of a drain   ``ecc_paced_reads``
+                             of one per cycle, where a 10-bit backlog
+                             drained that way would saturate
 ===========================  ============================================  =================================
 
 Cases planned and not yet built

@@ -162,7 +162,7 @@ module bdn_fbc
   logic rng_fch_load_ready;
   logic [DECOMPRESSORS-1:0] rng_dcp_word_valid;
   load_word_t [DECOMPRESSORS-1:0] rng_dcp_word;
-  logic rng_job_ecc_corrected;
+  logic [CORRECTED_W-1:0] rng_job_ecc_corrected;
 
   // Decompressors
   logic [DECOMPRESSORS-1:0] fch_dcp_valid;

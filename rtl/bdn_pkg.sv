@@ -260,6 +260,9 @@ package bdn_pkg;
   localparam int unsigned QUAD_WORDS = 4;
   localparam int unsigned QUADS = MAX_WORDS / QUAD_WORDS;
 
+  // Ring words corrected in one cycle, both decompressors' quads together
+  localparam int unsigned CORRECTED_W = $clog2(DECOMPRESSORS * QUAD_WORDS + 1);
+
   typedef struct packed {
     logic                              last;
     logic [1:0]                        index;

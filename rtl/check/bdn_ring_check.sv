@@ -39,6 +39,7 @@ module bdn_ring_check
     input logic                                              rng_fch_load_ready,
     input logic          [DECOMPRESSORS-1:0]                 rng_dcp_word_valid,
     input load_word_t    [DECOMPRESSORS-1:0]                 rng_dcp_word,
+    input logic          [  CORRECTED_W-1:0]                 rng_job_ecc_corrected,
     input logic          [              1:0][    SECTOR_W:0] region_end,
     input logic          [              1:0][    SECTOR_W:0] region_size,
     input logic          [              1:0][    SECTOR_W:0] free,
@@ -440,6 +441,36 @@ module bdn_ring_check
     else $error("ring quads out of order");
   end
 
+  // Corrected word count
+  logic [CORRECTED_W-1:0] words_loaded_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) words_loaded_q <= '0;
+    else words_loaded_q <= CORRECTED_W'(QUAD_WORDS * $countones(rng_dcp_word_valid));
+  end
+
+  a_corrected_words_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n) rng_job_ecc_corrected <= words_loaded_q)
+  else $error("ring counted more corrected words than it loaded");
+
+  // This is the backlog of a count drained one word per cycle, held at the
+  // 1,023 where a 10-bit one saturates. The cover keeps a test that loads
+  // corrected words that fast for that long.
+  logic [10:0] corrected_backlog_q;
+  logic [10:0] corrected_backlog_next;
+
+  assign corrected_backlog_next = corrected_backlog_q + 11'(rng_job_ecc_corrected)
+      - 11'(corrected_backlog_q != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) corrected_backlog_q <= '0;
+    else if (corrected_backlog_next > 11'd1023) corrected_backlog_q <= 11'd1023;
+    else corrected_backlog_q <= corrected_backlog_next;
+  end
+
+  c_corrected_backlog :
+  cover property (@(posedge clk) disable iff (!rst_n) corrected_backlog_q == 11'd1023);
+
   // Index read latency
   a_index_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -521,6 +552,7 @@ bind bdn_ring bdn_ring_check u_ring_check (
     .rng_fch_load_ready     (rng_fch_load_ready),
     .rng_dcp_word_valid     (rng_dcp_word_valid),
     .rng_dcp_word           (rng_dcp_word),
+    .rng_job_ecc_corrected  (rng_job_ecc_corrected),
     .region_end             (region_end_q),
     .region_size            (region_size_q),
     .free                   (u_alloc.free_q),

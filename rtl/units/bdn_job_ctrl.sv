@@ -60,7 +60,7 @@ module bdn_job_ctrl
     output logic          [DECOMPRESSORS-1:0] job_dcp_fault_ready,
     input  logic                              apt_job_illegal_read,
     input  logic                              apt_job_refused_write,
-    input  logic                              rng_job_ecc_corrected,
+    input  logic          [  CORRECTED_W-1:0] rng_job_ecc_corrected,
     input  logic                              fch_job_stale,
     input  fetch_event_t                      fch_job_event,
     input  write_event_t                      wre_job_event

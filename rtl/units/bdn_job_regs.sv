@@ -35,7 +35,7 @@ module bdn_job_regs
     input  logic                             event_abort_done,
     input  logic                             event_fault_logged,
     input  logic                             event_log_overflow,
-    input  logic                             count_ecc_corrected,
+    input  logic          [ CORRECTED_W-1:0] count_ecc_corrected,
     input  logic                             count_stale,
     input  logic                             count_illegal_read,
     input  logic                             count_refused_write,
@@ -195,7 +195,7 @@ module bdn_job_regs
   logic [APB_DATA_W-1:0] ecc_count_q;
   logic [APB_DATA_W-1:0] stale_count_q;
   logic [APB_DATA_W-1:0] illegal_count_q;
-  logic ecc_pulse_q;
+  logic [CORRECTED_W-1:0] ecc_corrected_q;
   logic stale_pulse_q;
   logic illegal_pulse_q;
   logic [APB_DATA_W-1:0] refused_count_q;
@@ -351,7 +351,7 @@ module bdn_job_regs
   // Counters
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ecc_pulse_q <= 1'b0;
+      ecc_corrected_q <= '0;
       stale_pulse_q <= 1'b0;
       illegal_pulse_q <= 1'b0;
       job_count_q <= '0;
@@ -360,12 +360,12 @@ module bdn_job_regs
       stale_count_q <= '0;
       illegal_count_q <= '0;
     end else begin
-      ecc_pulse_q <= count_ecc_corrected;
-      stale_pulse_q <= count_stale;
+      ecc_corrected_q <= count_ecc_corrected;
+      stale_pulse_q   <= count_stale;
       illegal_pulse_q <= count_illegal_read;
       if (event_job_done) job_count_q <= job_count_q + 1'b1;
       if (event_log_overflow) overflow_count_q <= overflow_count_q + 1'b1;
-      if (ecc_pulse_q) ecc_count_q <= ecc_count_q + 1'b1;
+      if (ecc_corrected_q != '0) ecc_count_q <= ecc_count_q + APB_DATA_W'(ecc_corrected_q);
       if (stale_pulse_q) stale_count_q <= stale_count_q + 1'b1;
       if (illegal_pulse_q) illegal_count_q <= illegal_count_q + 1'b1;
     end

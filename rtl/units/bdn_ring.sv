@@ -45,10 +45,9 @@ module bdn_ring
     output logic                                         rng_fch_load_ready,
     output logic          [DECOMPRESSORS-1:0]            rng_dcp_word_valid,
     output load_word_t    [DECOMPRESSORS-1:0]            rng_dcp_word,
-    output logic                                         rng_job_ecc_corrected
+    output logic          [  CORRECTED_W-1:0]            rng_job_ecc_corrected
 );
 
-  localparam int unsigned PENDING_W = 10;
   localparam int unsigned FILL_QUEUE_DEPTH = 2;
 
   typedef struct packed {
@@ -109,12 +108,11 @@ module bdn_ring
   load_word_t [DECOMPRESSORS-1:0] read_quad_s2;
   logic [DECOMPRESSORS-1:0][QUAD_WORDS-1:0] read_single_s2;
   logic [DECOMPRESSORS-1:0][QUAD_WORDS-1:0] word_single_q;
-  logic [3:0] word_corrected;
+  logic [CORRECTED_W-1:0] word_corrected;
 
   logic [DECOMPRESSORS-1:0] word_valid_q;
   load_word_t [DECOMPRESSORS-1:0] word_q;
-  logic [PENDING_W-1:0] corrected_pending_q;
-  logic [PENDING_W:0] corrected_sum;
+  logic [CORRECTED_W-1:0] corrected_count_q;
 
   // Ports accept from the cycle after reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -364,29 +362,25 @@ module bdn_ring
   assign rng_dcp_word_valid = word_valid_q;
   assign rng_dcp_word = word_q;
 
-  // Corrected word pulses
-  // Up to eight words can be corrected in one cycle and the count leaves as
-  // one pulse per cycle, so the backlog is kept. It saturates, which needs a
-  // long run of single-bit errors in nearly every word read. The flags are
+  // Corrected word count
+  // The whole count goes to job control every cycle. Paced single-tile reads
+  // at 8 bits load 1.25 words per cycle for as long as the codec keeps them
+  // up, which no backlog drained one word per cycle can hold. The flags are
   // counted a cycle after the decode to keep the adder off the RAM path.
   always_comb begin
     word_corrected = '0;
     for (int unsigned unit = 0; unit < DECOMPRESSORS; unit++) begin
       for (int unsigned word = 0; word < QUAD_WORDS; word++) begin
-        word_corrected = word_corrected + 4'(word_single_q[unit][word]);
+        word_corrected = word_corrected + CORRECTED_W'(word_single_q[unit][word]);
       end
     end
   end
 
-  assign corrected_sum = {1'b0, corrected_pending_q} + (PENDING_W + 1)'(word_corrected)
-      - (PENDING_W + 1)'(corrected_pending_q != '0);
-
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) corrected_pending_q <= '0;
-    else if (corrected_sum[PENDING_W]) corrected_pending_q <= '1;
-    else corrected_pending_q <= corrected_sum[PENDING_W-1:0];
+    if (!rst_n) corrected_count_q <= '0;
+    else corrected_count_q <= word_corrected;
   end
 
-  assign rng_job_ecc_corrected = (corrected_pending_q != '0);
+  assign rng_job_ecc_corrected = corrected_count_q;
 
 endmodule

@@ -93,7 +93,7 @@ module tb_apt_job;
   fault_record_t [DECOMPRESSORS-1:0] dcp_job_fault;
   logic [DECOMPRESSORS-1:0] job_dcp_fault_ready;
   logic other_idle;
-  logic ecc_pulse;
+  logic [CORRECTED_W-1:0] ecc_count;
   logic stale_pulse;
   logic apt_job_refused_write;
   fetch_event_t fch_event;
@@ -150,7 +150,7 @@ module tb_apt_job;
       .job_dcp_fault_ready  (job_dcp_fault_ready),
       .apt_job_illegal_read (apt_job_illegal_read),
       .apt_job_refused_write(apt_job_refused_write),
-      .rng_job_ecc_corrected(ecc_pulse),
+      .rng_job_ecc_corrected(ecc_count),
       .fch_job_stale        (stale_pulse),
       .fch_job_event        (fch_event),
       .wre_job_event        (wre_event)
@@ -1606,7 +1606,7 @@ module tb_apt_job;
     pwdata = '0;
     pstrb = '0;
     other_idle = 1'b1;
-    ecc_pulse = 1'b0;
+    ecc_count = '0;
     stale_pulse = 1'b0;
     fch_event = '0;
     wre_event = '0;
@@ -1912,16 +1912,16 @@ module tb_apt_job;
       @(negedge clk);
     end
     wre_job_fault_valid = 1'b0;
-    ecc_pulse = 1'b1;
+    ecc_count = CORRECTED_W'(5);
     stale_pulse = 1'b1;
     @(negedge clk);
-    ecc_pulse = 1'b0;
+    ecc_count = '0;
     @(negedge clk);
     stale_pulse = 1'b0;
     settle(4);
     apb_expect(12'h01C, word + 32'd8);
     apb_expect(12'h00C, 32'h0000_000a);
-    apb_expect(12'h020, 32'd1);
+    apb_expect(12'h020, 32'd5);
     apb_expect(12'h024, 32'd2);
     for (int n = 0; n < 32; n++) expect_fault(at(0, n, 0), 8'(n), CAUSE_WRITE_TIMEOUT, 1'b0);
     apb_expect(12'h018, 32'h0000_0000);

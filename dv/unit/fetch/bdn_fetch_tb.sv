@@ -548,7 +548,7 @@ module bdn_fetch_tb;
   logic ring_load_ready;
   logic [DECOMPRESSORS-1:0] ring_dcp_word_valid;
   load_word_t [DECOMPRESSORS-1:0] ring_dcp_word;
-  logic ring_ecc_corrected;
+  logic [CORRECTED_W-1:0] ring_ecc_corrected;
 
   index_entry_t index_table[2][MAX_HEIGHT][64];
   int slot_row[2][64];

@@ -40,7 +40,7 @@ module tb_ring;
   logic rng_fch_load_ready;
   logic [DECOMPRESSORS-1:0] rng_dcp_word_valid;
   load_word_t [DECOMPRESSORS-1:0] rng_dcp_word;
-  logic rng_job_ecc_corrected;
+  logic [CORRECTED_W-1:0] rng_job_ecc_corrected;
 
   always #1.25 clk = !clk;
 
@@ -189,7 +189,7 @@ module tb_ring;
   longint latency_sum = 0;
   longint latency_count = 0;
   int expect_latency = 0;
-  int corrected_pulses = 0;
+  int corrected_words = 0;
   logic [RING_WORDS-1:0] double_word;
 
   always @(posedge clk) begin
@@ -222,7 +222,7 @@ module tb_ring;
   end
 
   always @(posedge clk) begin
-    if (rst_n && rng_job_ecc_corrected) corrected_pulses++;
+    if (rst_n) corrected_words += int'(rng_job_ecc_corrected);
     for (int unit = 0; unit < DECOMPRESSORS; unit++) begin
       if (rst_n && rng_dcp_word_valid[unit]) begin
         if (expect_queue[unit].size() == 0) begin
@@ -986,8 +986,8 @@ module tb_ring;
     // Single and double bit errors
     begin
       int word;
-      int pulses_before;
-      pulses_before = corrected_pulses;
+      int words_before;
+      words_before = corrected_words;
       sector = records[13];
       word = record_word(plane, sector, 1);
       flip_bit(word, 17);
@@ -996,8 +996,8 @@ module tb_ring;
       push_load(0, plane, sector, first_sectors);
       wait_loads();
       repeat (4) @(posedge clk);
-      if (corrected_pulses - pulses_before != 2) begin
-        fail($sformatf("%0d corrected pulses, expected 2", corrected_pulses - pulses_before));
+      if (corrected_words - words_before != 2) begin
+        fail($sformatf("%0d corrected words counted, expected 2", corrected_words - words_before));
       end
       word = record_word(plane, sector, 2);
       flip_bit(word, 3);

@@ -145,6 +145,7 @@ the verification document).
 | `retire_both_planes` | A 64x2048 frame whose first fills of luma row 1 and chroma row 0 are held for 2,500 cycles, moves of both windows onto those rows within a few reads, then skips of both planes far down followed by moves of both | Tiering check; the dispatch arm for both planes freeing at once, which `make coverage` shows |
 | `reject_fault_backlog` | Sixteen groups of four back-to-back single-tile writes rejected for a missing strobe while six failed header rows of a 64-tile frame stream 384 records, with the log read only at the end | Records plus `FAULT_OVERFLOW` count each faulted tile and each rejected burst once, `FAULT_COUNT` per cause, `REFUSED_WRITES` |
 | `ecc_saturate` | One bit flipped in every ring word (`bdn_tb_ring_sweep`) once the whole reference is in the ring, then every tile read once with isolated reads in the first job, and twice at full rate on five-sector records in the second | Every read a ring hit, `ECC_CORRECTED` equal to the words of the loaded records (twice the header's sector count per tile request) |
+| `ecc_paced_reads` | One bit flipped in every ring word once the whole 8-bit reference is in the ring, then every tile read once as single-tile reads, one every eight cycles. Both decompressors keep up at close to 16 samples per clock, so the five-sector records load 1.25 corrected words per cycle | Every read a ring hit, `ECC_CORRECTED` equal to the words of the loaded records. The ring checker's `c_corrected_backlog` shows that the corrected words got 1,023 ahead of a drain of one per cycle |
 | `perf_p010` | 1920x1088 P010 frame written at full rate, then read back at full rate | At least 3.8 samples per clock compressing and 7.2 decompressing |
 | `campaign_ci` | 300 injected faults over 8 jobs (see Fault campaign) | Every fault record, the read data of every reference tile, the target images, `FAULT_COUNT`, `STALE_COUNT` |
 | `detection_ci` | 1,000 corruptions of 4 to 16 record bits over 7 jobs | The same, and the detection figure |
