@@ -147,6 +147,7 @@ the aperture's checker in `rtl/check`.
 | `reject_fault_backlog` | Sixteen groups of four back-to-back single-tile writes rejected for a missing strobe while six failed header rows of a 64-tile frame stream 384 records, with the log read only at the end | Records plus `FAULT_OVERFLOW` count each faulted tile and each rejected burst once, `FAULT_COUNT` per cause, `REFUSED_WRITES` |
 | `ecc_saturate` | One bit flipped in every ring word (`bdn_tb_ring_sweep`) once the whole reference is in the ring, then every tile read once with isolated reads in the first job, and twice at full rate on five-sector records in the second | Every read a ring hit, `ECC_CORRECTED` equal to the words of the loaded records (twice the header's sector count per tile request) |
 | `verify_fill` | Three tiles per job with a header sector swap or a prefix length fault. The header row read of each tile's row is held so that the codec's read of the tile misses, the miss's record read is held until the tile's prefetch fill has been issued, and the fill is held until the verify read has ended and the fault is logged. The tile is then read with the fill still held, 12 to 96 cycles after the fill's last beat and twice more 600 cycles apart, then the whole frame is read, at 8 bits with concealment and at 10 bits with SLVERR | The first read a miss, one record per tile with the interrupt, `FAULT_COUNT` per cause, the two late reads concealed at lookup (`TILES_FAULTED`), one verify read and two record reads (miss and fill) per tile and job, and `verify_limit` 1 in the trace check |
+| `ecc_paced_reads` | One bit flipped in every ring word once the whole 8-bit reference is in the ring, then every tile read once as single-tile reads, one every eight cycles. Both decompressors keep up at close to 16 samples per clock, so the five-sector records load 1.25 corrected words per cycle | Every read a ring hit, `ECC_CORRECTED` equal to the words of the loaded records. The ring checker's `c_corrected_backlog` shows that the corrected words got 1,023 ahead of a drain of one per cycle |
 | `perf_p010` | 1920x1088 P010 frame written at full rate, then read back at full rate | At least 3.8 samples per clock compressing and 7.2 decompressing |
 | `campaign_ci` | 300 injected faults over 8 jobs (see Fault campaign) | Every fault record, the read data of every reference tile, the target images, `FAULT_COUNT`, `STALE_COUNT` |
 | `detection_ci` | 1,000 corruptions of 4 to 16 record bits over 7 jobs | The same, and the detection figure |
