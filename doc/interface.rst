@@ -186,6 +186,108 @@ Reset                                  Every port is idle in reset and every
                                        together with the block.
 =====================================  ========================================
 
+Read acceptance
+---------------
+
+The aperture takes a read address whenever it has room for the read and the
+job does not hold it. Room is limited in three places, and ARREADY is low
+while any of them is full:
+
+=========================  =======  ===========================================
+Limit                      Size     Counted from the AR handshake until
+=========================  =======  ===========================================
+Reads not yet returned     16       The read's last beat enters the R output
+                                    register
+Legal reads not yet split  8        The fetch engine has taken the read's last
+                                    tile request
+Tiles not yet returned     32       The tile's last beat enters the R output
+                                    register
+=========================  =======  ===========================================
+
+Every read takes a place in the first limit, including one that is answered
+with SLVERR. Only legal reads take a place in the second. A legal read is
+split into one tile request per tile from the cycle after its handshake, at
+most one request a cycle and only while fewer than 32 tiles are outstanding,
+so the tile limit does not hold ARREADY directly. It holds back the split, and
+the split queue then fills. A place is given back on the clock edge after it
+is freed, so ARREADY can rise in the cycle after the oldest read's last beat
+has entered the R output register.
+
+For example, with 8-bit reads of four tiles, the first eight reads take all
+32 tiles, the next eight wait in the split queue and the 17th read is held
+until the first read has returned. With a first read of 32 tiles, reads 2 to
+9 fill the split queue and the 10th read is held.
+
+The R output register holds two beats. With RREADY high, the last beat that
+frees a place is presented in the cycle in which ARREADY can rise, so at most
+16 reads have had their AR handshake and not yet their RLAST handshake at the
+end of any cycle. While RREADY is low, up to two beats of the oldest reads can
+still wait in the register after their places have been given back. A read
+can owe up to 256 beats (``len`` 255), and 16 reads up to 4,096 beats, but at
+most 32 tiles (256 beats at 8 bits, 512 in P010) are in the fetch engine and
+the decompressors at a time.
+
+The queues behind the aperture never hold ARREADY on their own. The fetch
+engine's lookup and dispatch queue and the aperture's route queue hold 32
+tiles each, as many as the tile limit. The 16-entry miss buffer, the two
+record slots and four-tile output queue of each decompressor and the 32 DRAM
+read trackers only delay the return of tiles that have been requested.
+
+ARREADY is also low in these cases, whatever the room:
+
+=============================================  ================================
+Case                                           ARREADY low until
+=============================================  ================================
+Internal reset                                 One cycle after it is released
+Bitmap clear at job start                      The 768-cycle sweep has ended
+Last two cycles of a job                       The job has completed
+Frame written, bit 25 differs from the active  The job completes (see Jobs)
+job's parity
+=============================================  ================================
+
+A read held by the job switch waits as long as the job runs, and the job runs
+as long as the codec keeps writing tiles of its own parity.
+
+A read held for room waits for the return of the oldest read, because reads
+are returned in order. The time is set by the DRAM reads that the oldest
+read's tiles need. With T the job's ``TIMEOUT.read_timeout``, a DRAM read
+ends within T of its address handshake, and its tracker is free again within
+2T, because a tracker whose read timed out stays busy for up to one more T.
+A read that finds all 32 trackers busy therefore gets one within 2T unless
+another read takes it first. Miss reads are given a free tracker first, then
+verify reads, then the prefetcher's header row reads and fills. A tile's
+longest wait depends on what its lookup found:
+
+====================================  ========================  ==============
+Found at lookup                       DRAM reads waited for     Longest wait
+====================================  ========================  ==============
+Present in the ring, or faulted       None                      No DRAM wait
+In flight                             The fill                  3T
+Miss, header in the header cache      Record read               3T
+Miss, header not cached               Miss header read, then    6T
+                                      record read
+====================================  ========================  ==============
+
+The tiles of one read wait in parallel. The miss buffer holds 16 tiles, so a
+read with more than 16 missed tiles (an 8-bit read of up to 32 tiles in rows
+the windows have left) takes them in two rounds and can wait up to 12T.
+
+These times can be exceeded in two ways. A fill that loses free trackers to
+miss and verify reads waits longer. Those reads belong to the other
+outstanding tiles (at most 31) and to verify reads that earlier tiles have
+asked for. A missed tile whose header line has been pushed out of the
+four-line miss header buffer before its lookup reads the line again, which
+adds up to 3T each time. The block also does not bound the time DRAM takes
+to accept a read address (the timeout starts at the handshake) or the cycles
+in which RREADY is low. Both add to every time above, as does the decode and
+return of the tiles at one beat a cycle at most.
+
+During an abort, reads are still taken only when there is room. A new read is
+answered with SLVERR, but it waits behind the queued reads. Those are
+returned without waiting for DRAM, because the dispatch queue conceals every
+tile that has not yet been dispatched, and a tile is dispatched with a
+record load only once its record is in the ring or the miss buffer.
+
 Faulted tiles
 -------------
 
