@@ -68,21 +68,23 @@ module bdn_fetch_check
     input logic [MISS_ENTRIES-1:0][REFS_W-1:0] miss_refs,
 
     // Fill ends and the index write register
-    input logic            fill_end,
-    input tile_pos_t       fill_end_pos,
-    input logic            fill_end_carried,
-    input logic      [3:0] fill_end_valid,
-    input logic      [1:0] fill_end_tail,
-    input logic      [1:0] fill_end_head,
-    input logic            fill_end_leave,
-    input logic      [2:0] fill_written_count,
-    input logic            index_wr_valid,
-    input tile_pos_t       index_wr_pos,
-    input logic            index_wr_fill,
-    input logic            mark_taken,
-    input tile_pos_t       mark_pos,
-    input logic            verify_mark_taken,
-    input tile_pos_t       verify_mark_pos,
+    input logic               fill_end,
+    input tile_pos_t          fill_end_pos,
+    input logic               fill_end_carried,
+    input logic         [3:0] fill_end_valid,
+    input logic         [1:0] fill_end_tail,
+    input logic         [1:0] fill_end_head,
+    input logic               fill_end_leave,
+    input logic         [2:0] fill_written_count,
+    input logic               index_wr_valid,
+    input tile_pos_t          index_wr_pos,
+    input entry_state_e       index_wr_state,
+    input logic               index_wr_walk,
+    input logic               index_wr_fill,
+    input logic               mark_taken,
+    input tile_pos_t          mark_pos,
+    input logic               verify_mark_taken,
+    input tile_pos_t          verify_mark_pos,
 
     // Queues that have no back pressure
     input logic [DECOMPRESSORS-1:0][1:0] mark_count,
@@ -250,6 +252,36 @@ module bdn_fetch_check
   assert property (!fill_write_order_q);
   mark_after_fill_end :
   assert property (!mark_overtaken_q);
+
+  // A mark stands for the rest of the job. A tile marked on the index write
+  // port stays marked until its next walk write, so a fill end of the tile,
+  // also one that was in flight at the mark, writes it faulted.
+  tile_pos_t marked_q[$];
+  logic mark_cleared_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      marked_q.delete();
+      mark_cleared_q <= 1'b0;
+    end else begin
+      mark_cleared_q <= 1'b0;
+      if (job_start) begin
+        marked_q.delete();
+      end else if (index_wr_valid) begin
+        int found;
+        found = -1;
+        foreach (marked_q[i]) if (marked_q[i] == index_wr_pos) found = i;
+        if (index_wr_fill && found >= 0 && index_wr_state != ENTRY_FAULTED) begin
+          mark_cleared_q <= 1'b1;
+        end
+        if (index_wr_walk && found >= 0) marked_q.delete(found);
+        if (!index_wr_walk && !index_wr_fill && found < 0) marked_q.push_back(index_wr_pos);
+      end
+    end
+  end
+
+  mark_kept_by_fill_end :
+  assert property (!mark_cleared_q);
 
   // Each plane's lookup results fit in its own queue, whatever the other
   // plane's region holds
@@ -536,6 +568,8 @@ bind bdn_fetch bdn_fetch_check u_fetch_check (
     .fill_written_count  (fill_written_q),
     .index_wr_valid      (fch_rng_index_wr_valid),
     .index_wr_pos        (fch_rng_index_wr_pos),
+    .index_wr_state      (fch_rng_index_wr_entry.state),
+    .index_wr_walk       (fch_rng_index_wr_walk),
     .index_wr_fill       (index_write_fill_q),
     .mark_taken          (mark_pop != '0),
     .mark_pos            (mark_pos),

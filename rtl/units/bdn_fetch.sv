@@ -4,7 +4,9 @@
 // decompressors. This level shares the header lookup and index write ports
 // and keeps its own copy of the ring's row slot tags for fault marks. A fill
 // end waits in a small queue until the ring has written the fill's last word,
-// and the index write port leaves from a register.
+// and the index write port leaves from a register. A fault mark written while
+// its tile's fill is in flight travels with the fill, and the fill end writes
+// the tile faulted.
 
 module bdn_fetch
   import bdn_pkg::*;
@@ -137,6 +139,9 @@ module bdn_fetch
   logic index_write_walk;
   logic index_write_fill;
   logic index_write_fill_q;
+  logic index_mark_valid_q;
+  tile_pos_t index_mark_pos_q;
+  fault_cause_e index_mark_cause_q;
   logic fill_done_valid_q;
   fill_done_t fill_done_q;
 
@@ -149,6 +154,8 @@ module bdn_fetch
   logic [FILL_END_PTR_W-1:0] fill_end_tail_q;
   logic [FILL_END_PTR_W:0] fill_written_q;
   fill_end_t fill_end_head;
+  logic fill_end_faulted;
+  fault_cause_e fill_end_cause;
   logic fill_end_ready;
   logic fill_event_last;
   logic fill_end_retire_busy;
@@ -235,6 +242,9 @@ module bdn_fetch
       .verify_tracker_valid    (verify_tracker_valid),
       .verify_tracker_request  (verify_tracker_request),
       .tracker_verify_ready    (tracker_verify_ready),
+      .index_mark_valid        (index_mark_valid_q),
+      .index_mark_pos          (index_mark_pos_q),
+      .index_mark_cause        (index_mark_cause_q),
       .m_axi_arid              (m_axi_arid),
       .m_axi_araddr            (m_axi_araddr),
       .m_axi_arlen             (m_axi_arlen),
@@ -294,6 +304,9 @@ module bdn_fetch
       .prefetch_tracker_valid  (prefetch_tracker_valid),
       .prefetch_tracker_request(prefetch_tracker_request),
       .tracker_prefetch_ready  (tracker_prefetch_ready),
+      .index_mark_valid        (index_mark_valid_q),
+      .index_mark_pos          (index_mark_pos_q),
+      .index_mark_cause        (index_mark_cause_q),
       .tracker_event_fire      (tracker_event_fire),
       .tracker_event           (tracker_event),
       .retire_plane            (retire_plane),
@@ -495,9 +508,13 @@ module bdn_fetch
           cause: tracker_event.cause,
           sector: tracker_event.sector,
           header: tracker_event.header,
-          carried: tracker_event.has_data
+          carried: tracker_event.has_data,
+          marked: tracker_event.marked,
+          mark_cause: tracker_event.mark_cause
       };
   assign fill_end_head = fill_end_q[fill_end_head_q];
+  assign fill_end_faulted = fill_end_head.failed || fill_end_head.marked;
+  assign fill_end_cause = fill_end_head.marked ? fill_end_head.mark_cause : fill_end_head.cause;
   assign fill_end_ready = fill_end_valid_q[fill_end_head_q]
       && (!fill_end_head.carried || fill_written_q != '0 || rng_fch_fill_written);
 
@@ -526,9 +543,10 @@ module bdn_fetch
     if (fill_end) fill_end_q[fill_end_tail_q] <= fill_end_push;
   end
 
-  // A mark for a tile whose fill end is still on its way would be overwritten
-  // by it, so the mark waits. The last event of a fill counts from the cycle
-  // it is offered to the ring, also while it is held.
+  // A mark for a tile whose last fill event is in the event register or the
+  // fill end queue would be overwritten by the fill end, so the mark waits.
+  // Earlier marks go with the fill instead. The last event of a fill counts
+  // from the cycle it is offered to the ring, also while it is held.
   assign fill_event_last = tracker_event.kind == READ_FILL && tracker_event.last
       && (fch_rng_fill_valid || tracker_event_fire);
 
@@ -566,8 +584,8 @@ module bdn_fetch
       index_write_fill = 1'b1;
       index_write_pos = fill_end_head.pos;
       index_write_entry = '{
-          state: fill_end_head.failed ? ENTRY_FAULTED : ENTRY_PRESENT,
-          cause: fill_end_head.failed ? fill_end_head.cause : CAUSE_NONE,
+          state: fill_end_faulted ? ENTRY_FAULTED : ENTRY_PRESENT,
+          cause: fill_end_faulted ? fill_end_cause : CAUSE_NONE,
           sector: fill_end_head.sector,
           header: fill_end_head.header
       };
@@ -609,6 +627,22 @@ module bdn_fetch
     if (index_write_valid) begin
       fch_rng_index_wr_pos   <= index_write_pos;
       fch_rng_index_wr_entry <= index_write_entry;
+    end
+  end
+
+  // Copy of the marks on the write port, for the trackers and the
+  // prefetcher's read stage to compare with their fills. A register of its
+  // own keeps those compares off the port flops, which drive the ring index's
+  // forwarding.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) index_mark_valid_q <= 1'b0;
+    else index_mark_valid_q <= index_write_valid && !index_write_walk && !index_write_fill;
+  end
+
+  always_ff @(posedge clk) begin
+    if (index_write_valid && !index_write_walk && !index_write_fill) begin
+      index_mark_pos_q   <= index_write_pos;
+      index_mark_cause_q <= index_write_entry.cause;
     end
   end
 

@@ -235,7 +235,9 @@ module bdn_fetch_miss
           pos: pos_q[read_entry],
           header: header_q[read_entry],
           sector: '0,
-          entry: read_entry
+          entry: read_entry,
+          marked: 1'b0,
+          mark_cause: CAUSE_NONE
       };
   assign read_fire = read_found && tracker_miss_ready;
 

@@ -16,13 +16,16 @@ package bdn_fetch_pkg;
     READ_VERIFY      = 3'd4
   } read_kind_e;
 
-  // One DRAM read as requested from the tracker pool
+  // One DRAM read as requested from the tracker pool. A fill carries the
+  // fault mark written to its tile's index entry after the walk.
   typedef struct packed {
     read_kind_e          kind;
     tile_pos_t           pos;
     tile_header_t        header;
     logic [SECTOR_W-1:0] sector;
     logic [MISS_W-1:0]   entry;
+    logic                marked;
+    fault_cause_e        mark_cause;
   } read_request_t;
 
   // One beat or timeout leaving the tracker pool
@@ -38,6 +41,8 @@ package bdn_fetch_pkg;
     logic                    last;
     logic                    failed;
     fault_cause_e            cause;
+    logic                    marked;
+    fault_cause_e            mark_cause;
     logic [WORD_W-1:0]       data;
   } read_event_t;
 
@@ -49,6 +54,8 @@ package bdn_fetch_pkg;
     logic [SECTOR_W-1:0] sector;
     tile_header_t        header;
     logic                carried;
+    logic                marked;
+    fault_cause_e        mark_cause;
   } fill_end_t;
 
   // End of a prefetch fill, broadcast to merged requests

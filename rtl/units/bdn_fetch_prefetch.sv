@@ -49,6 +49,9 @@ module bdn_fetch_prefetch
     output logic          prefetch_tracker_valid,
     output read_request_t prefetch_tracker_request,
     input  logic          tracker_prefetch_ready,
+    input  logic          index_mark_valid,
+    input  tile_pos_t     index_mark_pos,
+    input  fault_cause_e  index_mark_cause,
     input  logic          tracker_event_fire,
     /* verilator lint_off UNUSEDSIGNAL */  // header row ends only
     input  read_event_t   tracker_event,
@@ -143,6 +146,9 @@ module bdn_fetch_prefetch
   /* verilator lint_on UNUSEDSIGNAL */
   logic read_valid_q;
   logic read_leave;
+  logic read_mark_hit;
+  logic read_marked_q;
+  fault_cause_e read_mark_cause_q;
   logic header_request;
   logic header_plane;
 
@@ -434,6 +440,24 @@ module bdn_fetch_prefetch
     if (write_leave && write_stage_q.read) read_stage_q <= write_stage_q;
   end
 
+  // A mark of the tile written after its in-flight entry goes to the tracker
+  // with the fill, so that the fill end keeps it
+  assign read_mark_hit = index_mark_valid && read_valid_q && read_stage_q.pos == index_mark_pos;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_marked_q <= 1'b0;
+    end else if (write_leave && write_stage_q.read) begin
+      read_marked_q <= 1'b0;
+    end else if (read_mark_hit) begin
+      read_marked_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_mark_hit) read_mark_cause_q <= index_mark_cause;
+  end
+
   // An abort drops the fill still waiting for a tracker. Its ring entry stays
   // in flight, and every request that waits on it is concealed by the abort.
   assign prefetch_tracker_valid = header_request || (read_valid_q && !job_abort);
@@ -445,10 +469,13 @@ module bdn_fetch_prefetch
         pos: read_stage_q.pos,
         header: read_stage_q.entry.header,
         sector: read_stage_q.entry.sector,
-        entry: '0
+        entry: '0,
+        marked: read_marked_q || read_mark_hit,
+        mark_cause: read_mark_hit ? index_mark_cause : read_mark_cause_q
     };
     if (header_request) begin
       prefetch_tracker_request.kind = READ_HEADER_ROW;
+      prefetch_tracker_request.marked = 1'b0;
       prefetch_tracker_request.pos = '{
           plane: header_plane,
           row: header_next_q[header_plane][ROW_W-1:0],

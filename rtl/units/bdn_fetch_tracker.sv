@@ -27,6 +27,11 @@ module bdn_fetch_tracker
     input  read_request_t verify_tracker_request,
     output logic          tracker_verify_ready,
 
+    // Fault marks written to the index, from their own register
+    input logic         index_mark_valid,
+    input tile_pos_t    index_mark_pos,
+    input fault_cause_e index_mark_cause,
+
     // DRAM read channel
     output logic [  DRAM_ID_W-1:0] m_axi_arid,
     output logic [DRAM_ADDR_W-1:0] m_axi_araddr,
@@ -129,6 +134,9 @@ module bdn_fetch_tracker
   logic timeout_take;
   logic timeout_end;
   logic [TRACKER_COUNT-1:0] expire;
+
+  logic [TRACKER_COUNT-1:0] mark_hit;
+  logic event_mark_hit;
 
   logic event_valid_q;
   read_event_t event_q;
@@ -338,6 +346,21 @@ module bdn_fetch_tracker
   assign timeout_end = timeout_take && ((info_q[timeout_tracker].kind != READ_HEADER_ROW)
       || (beat_q[timeout_tracker] == WORD_INDEX_W'(7)));
 
+  // Marks of fills in flight. A mark written to the index after the walk
+  // would be overwritten by the fill end, so the fill takes it along, also in
+  // the cycle its last beat is taken and while that beat waits in the event
+  // register. Marks taken once the last event is in the event register wait
+  // in the fetch engine instead, so none reaches a fill end further on.
+  always_comb begin
+    for (int t = 0; t < TRACKER_COUNT; t++) begin
+      mark_hit[t] = index_mark_valid && busy_q[t] && info_q[t].kind == READ_FILL
+          && info_q[t].pos == index_mark_pos;
+    end
+  end
+
+  assign event_mark_hit = index_mark_valid && event_valid_q && event_q.kind == READ_FILL
+      && event_q.pos == index_mark_pos;
+
   always_comb begin
     logic [TRACKER_W-1:0] source;
     logic header_kind;
@@ -349,6 +372,8 @@ module bdn_fetch_tracker
     event_next.header = info_q[source].header;
     event_next.sector = info_q[source].sector;
     event_next.entry = info_q[source].entry;
+    event_next.marked = info_q[source].marked || mark_hit[source];
+    event_next.mark_cause = mark_hit[source] ? index_mark_cause : info_q[source].mark_cause;
     event_next.beat = beat_q[source];
     event_next.data = r_beat;
     if (timeout_take) begin
@@ -437,7 +462,14 @@ module bdn_fetch_tracker
   end
 
   always_ff @(posedge clk) begin
-    if (request_fire) info_q[free_tracker] <= request;
+    for (int t = 0; t < TRACKER_COUNT; t++) begin
+      if (request_fire && (free_tracker == TRACKER_W'(t))) begin
+        info_q[t] <= request;
+      end else if (mark_hit[t]) begin
+        info_q[t].marked     <= 1'b1;
+        info_q[t].mark_cause <= index_mark_cause;
+      end
+    end
   end
 
   // Event register
@@ -446,7 +478,14 @@ module bdn_fetch_tracker
   assign event_stall = (event_q.kind == READ_FILL && event_q.has_data && !rng_fch_fill_ready)
       || (event_needs_fault && !fault_push_ready);
   assign tracker_event_fire = event_valid_q && !event_stall;
-  assign tracker_event = event_q;
+
+  always_comb begin
+    tracker_event = event_q;
+    if (event_mark_hit) begin
+      tracker_event.marked = 1'b1;
+      tracker_event.mark_cause = index_mark_cause;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -457,7 +496,12 @@ module bdn_fetch_tracker
   end
 
   always_ff @(posedge clk) begin
-    if (event_load && (timeout_take || r_take)) event_q <= event_next;
+    if (event_load && (timeout_take || r_take)) begin
+      event_q <= event_next;
+    end else if (event_mark_hit) begin
+      event_q.marked     <= 1'b1;
+      event_q.mark_cause <= index_mark_cause;
+    end
   end
 
   // Header beats, row reads and miss beats alike

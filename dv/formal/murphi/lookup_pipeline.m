@@ -5,16 +5,19 @@
 -- fill-end queue and pulse counter and the index write register, into the
 -- lookup's forwarding and the dispatch queue's fill done. The tile starts in
 -- flight with its walk write already in the index, so the ring index's walk
--- register and row slots are left out. Other tiles appear only as words, ends
--- and one mark, and the tracker loads nothing after the tile's last event,
--- since later traffic queues behind it and cannot delay it.
+-- register and row slots are left out, and the prefetcher's read stage counts
+-- as part of the tracker. Other tiles appear only as words, ends and one mark,
+-- and the tracker loads nothing after the tile's last event, since later
+-- traffic queues behind it and cannot delay it.
 --
--- A mark of the tile needs a decode of its ring data, which cannot start
--- before the last beat. We let marks arrive from the cycle that beat enters
--- the event register, or from the cycle a timeout end fires, which is earlier
--- than any decode. Also left out are the second mark FIFO (one FIFO takes the
--- marks of both decompressors), the retirement busy terms, the miss path and
--- the load engines, whose bank read we put one cycle after dispatch.
+-- A decompressor's mark of the tile needs a decode of its ring data, which
+-- cannot start before the last beat. We let those marks arrive from the cycle
+-- that beat enters the event register, or from the cycle a timeout end fires,
+-- which is earlier than any decode. A verify mark can arrive at any time,
+-- because its verify read may follow the decode of a miss of the tile while
+-- the fill is in flight. Also left out are the second mark FIFO (one FIFO
+-- takes the marks of both decompressors), the retirement busy terms, the miss
+-- path and the load engines, whose bank read we put one cycle after dispatch.
 
 const
   REQUESTS: 3;
@@ -35,6 +38,13 @@ const
   -- Written pulses are counted, because a pulse can arrive while a timeout end
   -- is at the head of the fill-end queue.
   PULSE_COUNT: true;
+
+  -- A mark of the tile on the index write register (the RTL compares a copy
+  -- of it in a register of its own) is taken along by its fill while the fill
+  -- is in the tracker, also into the event loaded in that cycle, or while its
+  -- last event waits in the event register. The fill end then writes the
+  -- entry faulted.
+  MARKS_CARRIED: true;
 
 type
   entry_e: enum { EMPTY, INFLIGHT, PRESENT, FAULTED };
@@ -72,8 +82,12 @@ var
   bank_written: boolean;
   accept_age: 0..BANK_LIMIT;
 
-  -- tracker event register
+  -- tracker event register, and the mark the tile's fill carries in the
+  -- tracker, the event register and the fill-end queue
   event_reg: event_e;
+  carried: boolean;
+  event_marked: boolean;
+  end_marked: boolean;
 
   -- ring fill queue and written pulse
   ring_count: 0..RING_DEPTH;
@@ -177,6 +191,9 @@ begin
   bank_written := false;
   undefine accept_age;
   event_reg := EV_NONE;
+  carried := false;
+  event_marked := false;
+  end_marked := false;
   ring_count := 0;
   undefine ring_queue;
   turned_away := false;
@@ -228,7 +245,7 @@ ruleset step: step_e; conflict: boolean; issue: boolean; arrival: arrival_e;
     (!conflict | ring_count > 0) &
     (!stall | queue_count > 0) &
     (!issue | issued < REQUESTS) &
-    (!(our_mark | our_verify) |
+    (!our_mark |
      fill = ACCEPTED | fill = INDEXED | fill = DONE |
      (fill = HELD & (has_beat(event_reg) | fires(event_reg, ring_count, fault_full))) |
      (our_end(load) & has_beat(load))) &
@@ -249,6 +266,8 @@ ruleset step: step_e; conflict: boolean; issue: boolean; arrival: arrival_e;
     end_head: end_e;
     mark_pop: boolean;
     ours_tracked: boolean;
+    strobe: boolean;
+    pushed_marked: boolean;
     port_next: port_e;
     ram_next: entry_e;
     lookup_entry: entry_e;
@@ -261,6 +280,10 @@ ruleset step: step_e; conflict: boolean; issue: boolean; arrival: arrival_e;
       assert bank_written "a hit load reads the bank before its fill wrote the word";
     endif;
     load_pending := false;
+
+    -- a mark of the tile leaving the index write register, compared with the
+    -- fill in the tracker, the event register and the event it fires
+    strobe := MARKS_CARRIED & (port = PORT_MARK | port = PORT_VERIFY);
 
     -- tracker event register, which fires into the ring and the fill-end queue
     fire := fires(event_reg, ring_count, fault_full);
@@ -334,7 +357,7 @@ ruleset step: step_e; conflict: boolean; issue: boolean; arrival: arrival_e;
     port_next := PORT_IDLE;
     if end_leave then
       if end_ours(end_head) then
-        if end_head = OUR_BEAT then
+        if end_head = OUR_BEAT & !end_marked then
           port_next := PORT_FILL_PRESENT;
         else
           port_next := PORT_FILL_FAULTED;
@@ -357,9 +380,11 @@ ruleset step: step_e; conflict: boolean; issue: boolean; arrival: arrival_e;
     endif;
     if port = PORT_FILL_PRESENT | port = PORT_FILL_FAULTED then
       assert fill = ACCEPTED "the tile's fill ends twice";
-      assert mark != MARK_WRITTEN & verify != MARK_WRITTEN
-        "the fill end overwrites a mark that arrived after its last beat";
       fill := INDEXED;
+    endif;
+    if port = PORT_FILL_PRESENT then
+      assert mark != MARK_WRITTEN & verify != MARK_WRITTEN
+        "the fill end overwrites a mark";
     endif;
     if port = PORT_MARK then
       mark := MARK_WRITTEN;
@@ -515,6 +540,9 @@ ruleset step: step_e; conflict: boolean; issue: boolean; arrival: arrival_e;
       assert end_count < END_DEPTH | end_leave "the fill-end queue overflows";
     endif;
     if end_leave then
+      if end_ours(end_head) then
+        end_marked := false;
+      endif;
       for i: 0..END_DEPTH-2 do
         if i + 1 < end_count then
           end_queue[i] := end_queue[i + 1];
@@ -522,6 +550,10 @@ ruleset step: step_e; conflict: boolean; issue: boolean; arrival: arrival_e;
       endfor;
       undefine end_queue[end_count - 1];
       end_count := end_count - 1;
+    endif;
+    pushed_marked := event_marked | strobe;
+    if our_end(event) then
+      end_marked := pushed_marked;
     endif;
     if is_end(event) then
       if event = EV_OTHER_LAST then
@@ -538,15 +570,25 @@ ruleset step: step_e; conflict: boolean; issue: boolean; arrival: arrival_e;
       end_count := end_count + 1;
     endif;
 
-    -- event register load, after a fire or into an empty register
+    -- event register load, after a fire or into an empty register. A held
+    -- event of the tile takes the mark, and so does the tile's fill in the
+    -- tracker, which hands it to its last event.
     if our_end(event) then
       fill := ACCEPTED;
     endif;
+    if our_end(event_reg) & !fire & strobe then
+      event_marked := true;
+    endif;
     if event_reg = EV_NONE | fire then
       event_reg := load;
+      event_marked := false;
     endif;
     if our_end(load) then
       fill := HELD;
+      event_marked := carried | strobe;
+      carried := false;
+    elsif fill = FLYING & strobe then
+      carried := true;
     endif;
 
     -- mark FIFO, whose room is the count before this cycle's pop

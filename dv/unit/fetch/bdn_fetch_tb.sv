@@ -26,6 +26,7 @@ module bdn_fetch_tb;
     bit echo;
     int hold;
     longint resume;
+    bit flight;
   } response_t;
 
   typedef struct {
@@ -399,11 +400,38 @@ module bdn_fetch_tb;
   bit sweep_mark = $test$plusargs("sweep_mark");
   bit sweep_verify = $test$plusargs("sweep_verify");
 
+  // With +flight=K the decompressor side asks for a verify read of the same
+  // tile once its prefetch fill has every beat but the last, and DRAM holds
+  // the last beat of both reads. It then sends the verify read's last beat,
+  // and the fill's K cycles later, so the verify mark is taken from a few
+  // cycles after the fill's last beat to long before it. With
+  // +flight_stage=D the bench holds the tracker pool full from the cycle the
+  // fill reaches the prefetcher's read stage, gives a verify mark of the tile
+  // there and lets the fill go D cycles after the mark is taken (1 or more).
+  // Either way the codec first reads the tile once its fill end and its mark
+  // are both written.
+  function automatic int flight_plusarg();
+    int k;
+    if ($value$plusargs("flight=%d", k)) return k;
+    return -1;
+  endfunction
+
+  function automatic int flight_stage_plusarg();
+    int d;
+    if ($value$plusargs("flight_stage=%d", d)) return d;
+    return 3;
+  endfunction
+
+  int flight_at = flight_plusarg();
+  int flight_stage_at = flight_stage_plusarg();
+  bit flight_stage = $test$plusargs("flight_stage");
+  bit flight_mode = $test$plusargs("flight");
+
   // The tall frame is read as a codec reads it, two luma rows to a chroma row
   initial begin
     skip_mode = $test$plusargs("skip");
     if (pause_mode) requests.push_back('{plane: 1'b1, row: ROW_W'(3), col: '0});
-    if (sweep_at >= 0) requests.push_back(SWEEP_TILE);
+    if (sweep_at >= 0 || flight_mode) requests.push_back(SWEEP_TILE);
     if (tall_mode) begin
       for (int row = 0; row < height / 2; row++) begin
         request_row(0, 2 * row);
@@ -1165,6 +1193,50 @@ module bdn_fetch_tb;
     return model_fill_waited;
   endfunction
 
+  // Flight reads of the tile, the fill first and then the verify read. Both
+  // are held at their last beat, and once both wait there the verify read's
+  // goes out first and the fill's K cycles later, with every other response
+  // held back meanwhile.
+  localparam longint HELD_ON = 64'h7fff_ffff_ffff_ffff;
+  int flight_reads = 0;
+  int flight_fill_id = -1;
+  int flight_verify_id = -1;
+  int flight_left = 0;
+  longint flight_release = -1;
+  int flight_decodes = 0;
+
+  function automatic bit flight_window();
+    return flight_release >= 0 && flight_left > 0;
+  endfunction
+
+  task automatic flight_read(inout response_t response);
+    tile_pos_t pos;
+    if (!record_tile(response.addr, pos) || pos != SWEEP_TILE) return;
+    flight_reads++;
+    if (flight_at < 0 || flight_verify_id >= 0) return;
+    response.flight = 1'b1;
+    response.hold   = response.len - 1;
+    response.resume = HELD_ON;
+    if (flight_fill_id < 0) flight_fill_id = int'(response.id);
+    else flight_verify_id = int'(response.id);
+    flight_left++;
+  endtask
+
+  function automatic void flight_schedule();
+    int held;
+    held = 0;
+    foreach (responses[i]) begin
+      if (responses[i].flight && responses[i].sent == responses[i].len - 1) held++;
+    end
+    if (held != 2) return;
+    flight_release = cycle + 4;
+    foreach (responses[i]) begin
+      if (responses[i].flight)
+        responses[i].resume = flight_release
+            + ((int'(responses[i].id) == flight_fill_id) ? flight_at : 0);
+    end
+  endfunction
+
   function automatic void mark_edge(logic [DRAM_ADDR_W-1:0] addr);
     logic [DRAM_ADDR_W-1:0] offset;
     for (int p = 0; p < 2; p++) begin
@@ -1247,7 +1319,8 @@ module bdn_fetch_tb;
             replay: 1'b0,
             echo: 1'b0,
             hold: int'(m_axi_arlen) + 1,
-            resume: 0
+            resume: 0,
+            flight: 1'b0
         };
         ar_count++;
         foreach (responses[i]) begin
@@ -1268,6 +1341,7 @@ module bdn_fetch_tb;
         end
         burst_drop = 1'b0;
         if (burst_count > 0) burst_read(response, burst_drop);
+        if (flight_mode) flight_read(response);
 
         // A lost response never comes back, so its tracker leaves quarantine
         // by the second timeout
@@ -1311,6 +1385,7 @@ module bdn_fetch_tb;
         if (responses[present_index].sent == responses[present_index].len) begin
           response_t copy;
           copy = responses[present_index];
+          if (copy.flight) flight_left--;
           if (!copy.replay) finished[int'(copy.id)] = copy;
           else if (!copy.echo) replay_active = 1'b0;
           responses.delete(present_index);
@@ -1328,6 +1403,7 @@ module bdn_fetch_tb;
           end
         end
       end
+      if (flight_at >= 0 && flight_release < 0 && flight_verify_id >= 0) flight_schedule();
       if (!presenting) begin
         int eligible[$];
         eligible.delete();
@@ -1341,14 +1417,17 @@ module bdn_fetch_tb;
             if (responses[j].id == responses[i].id) older_same_id = 1'b1;
           if (responses[i].due <= cycle && !older_same_id
               && !(responses[i].sent >= responses[i].hold && cycle < responses[i].resume)
-              && !(burst_window() && responses[i].resume == 0))
+              && !(burst_window() && responses[i].resume == 0)
+              && !(flight_window() && !responses[i].flight))
             eligible.push_back(i);
         end
         m_axi_rvalid <= 1'b0;
-        if (eligible.size() != 0 && (echo_waiting || burst_window() || chance(85))) begin
+        if (eligible.size() != 0 && (echo_waiting || burst_window() || flight_window() || chance(
+                85
+            ))) begin
           bit error;
           bit drop;
-          present_index = echo_waiting ? 0 : burst_window() ? eligible[0]
+          present_index = echo_waiting ? 0 : (burst_window() || flight_window()) ? eligible[0]
               : eligible[$urandom%eligible.size()];
           if ($test$plusargs("trace"))
             $display(
@@ -1484,6 +1563,16 @@ module bdn_fetch_tb;
                 dcp_fch_mark_valid[d] <= 1'b1;
                 dcp_fch_mark_pos[d]   <= load.dispatch.pos;
                 dcp_fch_mark_cause[d] <= CAUSE_CRC;
+              end
+
+              // The flight tile's record disagrees with its header on every
+              // decode, which conceals it, marks it and asks for a verify read
+              if (load.dispatch.source == SOURCE_RING && flight_mode
+                  && load.dispatch.pos == SWEEP_TILE) begin
+                dcp_fch_mark_valid[d] <= 1'b1;
+                dcp_fch_mark_pos[d]   <= load.dispatch.pos;
+                dcp_fch_mark_cause[d] <= CAUSE_LENGTH;
+                flight_decodes++;
               end
               load_count[d]++;
             end
@@ -1829,7 +1918,8 @@ module bdn_fetch_tb;
   endtask
 
   initial begin
-    request_gate = (pause_mode || sweep_at >= 0 || burst_count > 0) ? 0 : 32'h7fff_ffff;
+    request_gate = (pause_mode || sweep_at >= 0 || burst_count > 0 || flight_mode) ? 0
+        : 32'h7fff_ffff;
     if (pause_mode) begin
       wait (job_active);
       repeat (PAUSE_CYCLES) @(posedge clk);
@@ -1987,6 +2077,216 @@ module bdn_fetch_tb;
     else if ((sweep_mark || sweep_verify) && (sweep_writes[1].state != ENTRY_FAULTED
              || sweep_writes[1].cause != mark_cause))
       fail("sweep mark not written after the fill end");
+  endtask
+
+  // Flight checks. M is the cycle the tile's verify mark is taken. The bench
+  // follows the fill's last beat into the tracker's event register, the
+  // tile's index writes other than the walk, its lookups and dispatches, and
+  // its verify requests. A verify mark stands for the rest of the job, so a
+  // fill end written after it keeps the tile faulted with the mark's cause,
+  // and every read of the tile is concealed with it.
+  longint flight_mark = -1;
+  longint flight_take = -1;
+  longint flight_leave = -1;
+  longint flight_fill_write = -1;
+  fault_cause_e flight_cause = CAUSE_NONE;
+  bit flight_in_stage = 1'b0;
+  bit flight_requested = 1'b0;
+  int flight_decodes_asked = 0;
+  index_entry_t flight_writes[$];
+  longint flight_write_cycles[$];
+  bit flight_write_fill[$];
+  string flight_classes[$];
+
+  always @(posedge clk) begin
+    if (rst_n && flight_mode) begin
+      if (flight_mark < 0 && u_dut.verify_mark_valid && u_dut.verify_mark_ready
+          && u_dut.verify_mark_pos == SWEEP_TILE) begin
+        flight_mark = cycle;
+        flight_cause = u_dut.verify_mark_cause;
+        flight_in_stage = u_dut.u_prefetch.read_valid_q
+            && u_dut.u_prefetch.read_stage_q.pos == SWEEP_TILE;
+      end
+      if (flight_take < 0 && u_dut.u_tracker.r_take && u_dut.u_tracker.r_last
+          && u_dut.u_tracker.info_q[u_dut.u_tracker.r_tracker].kind == READ_FILL
+          && u_dut.u_tracker.info_q[u_dut.u_tracker.r_tracker].pos == SWEEP_TILE)
+        flight_take = cycle;
+      if (flight_leave < 0 && u_dut.u_prefetch.read_leave
+          && u_dut.u_prefetch.read_stage_q.pos == SWEEP_TILE)
+        flight_leave = cycle;
+      if (fch_rng_index_wr_valid && !fch_rng_index_wr_walk && fch_rng_index_wr_pos == SWEEP_TILE)
+      begin
+        flight_writes.push_back(fch_rng_index_wr_entry);
+        flight_write_cycles.push_back(cycle);
+        flight_write_fill.push_back(u_dut.index_write_fill_q);
+        if (u_dut.index_write_fill_q && flight_fill_write < 0) flight_fill_write = cycle;
+      end
+      if (u_dut.lookup_queue_valid && u_dut.lookup_queue_entry.pos == SWEEP_TILE) begin
+        queue_entry_t entry;
+        entry = u_dut.lookup_queue_entry;
+        if (entry.source == SOURCE_RING)
+          flight_classes.push_back(entry.wait_fill ? "merge" : "hit");
+        else if (entry.source == SOURCE_MISS) flight_classes.push_back("miss");
+        else flight_classes.push_back($sformatf("conceal %s", entry.cause.name()));
+      end
+
+      // The verify requests, one once the fill waits for its last beat and
+      // one for each ring decode
+      if (flight_decodes > flight_decodes_asked) begin
+        verify_queue[0].push_back(SWEEP_TILE);
+        flight_decodes_asked++;
+      end
+      if (flight_at >= 0 && !flight_requested) begin
+        foreach (responses[i]) begin
+          if (responses[i].flight && int'(responses[i].id) == flight_fill_id
+              && responses[i].sent == responses[i].len - 1) begin
+            verify_queue[0].push_back(SWEEP_TILE);
+            flight_requested = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  initial begin
+    if (flight_stage) begin
+      wait (job_active);
+      do begin
+        @(posedge clk);
+        #0.2;
+      end while (!(u_dut.u_prefetch.write_leave && u_dut.u_prefetch.write_stage_q.read &&
+                   u_dut.u_prefetch.write_stage_q.pos == SWEEP_TILE));
+      @(posedge clk);
+      #0.2;
+      force u_dut.u_tracker.tracker_free = '0;
+      force u_dut.verify_mark_valid = 1'b1;
+      force u_dut.verify_mark_pos = SWEEP_TILE;
+      force u_dut.verify_mark_cause = CAUSE_LENGTH;
+      #0.1;
+      while (1) begin
+        bit taken;
+        taken = u_dut.verify_mark_ready;
+        @(posedge clk);
+        #0.2;
+        if (taken) break;
+      end
+      release u_dut.verify_mark_valid;
+      release u_dut.verify_mark_pos;
+      release u_dut.verify_mark_cause;
+      repeat (flight_stage_at - 1) @(posedge clk);
+      #0.2;
+      release u_dut.u_tracker.tracker_free;
+    end
+  end
+
+  // The codec goes on once the fill end and the mark are written, or after
+  // 20,000 cycles so that the run ends and reports
+  initial begin
+    if (flight_mode) begin
+      wait (job_active);
+      while (!(flight_fill_write >= 0 && flight_mark >= 0) && cycle < 20000) @(posedge clk);
+      repeat (5) @(posedge clk);
+      request_gate = 32'h7fff_ffff;
+    end
+  end
+
+  function automatic string flight_at_mark(longint at);
+    if (at < 0 || flight_mark < 0) return "never";
+    return $sformatf(
+        "M%s%0d",
+        at >= flight_mark ? "+" : "-",
+        at >= flight_mark ? at - flight_mark : flight_mark - at
+    );
+  endfunction
+
+  task automatic check_flight();
+    string writes;
+    string lookups;
+    string stage;
+    int requests_seen;
+    int records;
+    int fill_index;
+    if (!flight_mode) return;
+    writes = "";
+    foreach (flight_writes[i]) begin
+      string kind;
+      kind = "";
+      if (flight_write_fill[i]) kind = "fill ";
+      writes = {
+        writes,
+        $sformatf(
+            " %s%s/%s@%s",
+            kind,
+            flight_writes[i].state.name(),
+            flight_writes[i].cause.name(),
+            flight_at_mark(
+                flight_write_cycles[i]
+            )
+        )
+      };
+    end
+    requests_seen = 0;
+    foreach (verify_sent[i]) if (verify_sent[i] == SWEEP_TILE) requests_seen++;
+    records = 0;
+    foreach (faults[i]) begin
+      if (faults[i].pos == SWEEP_TILE) begin
+        records++;
+        if (faults[i].cause != verify_cause(SWEEP_TILE) || faults[i].tag != REF_TAG)
+          fail($sformatf("flight tile record %s", faults[i].cause.name()));
+      end
+    end
+    lookups = "";
+    foreach (flight_classes[i]) lookups = {lookups, " ", flight_classes[i]};
+    stage = "";
+    if (flight_in_stage)
+      stage = $sformatf(
+          " (fill waiting for a tracker at M, leaving at %s)", flight_at_mark(flight_leave)
+      );
+    $display(
+        "flight: verify mark %s at M, last beat taken at %s%s; index writes%s; lookups%s; %0d ring decodes, %0d verify requests, %0d records, %0d record reads",
+        flight_cause.name(), flight_at_mark(flight_take), stage, writes, lookups, flight_decodes,
+        requests_seen, records, flight_reads);
+
+    // The arrangement the case is for
+    if (flight_mark < 0 || flight_take < 0) begin
+      fail("flight never reached its verify mark and the fill's last beat");
+      return;
+    end
+    if (flight_stage && (!flight_in_stage || flight_leave != flight_mark + flight_stage_at))
+      fail("flight arrangement not reached: the fill was not in the read stage from the mark on");
+    if (flight_stage ? flight_cause != CAUSE_LENGTH : flight_cause != verify_cause(SWEEP_TILE))
+      fail($sformatf("flight verify mark cause %s", flight_cause.name()));
+
+    // The fill end keeps a mark written ahead of it
+    fill_index = -1;
+    foreach (flight_write_fill[i]) if (flight_write_fill[i] && fill_index < 0) fill_index = i;
+    if (fill_index < 0) begin
+      fail("flight tile fill end never written");
+    end else begin
+      if (fill_index > 0 && (flight_writes[fill_index].state != ENTRY_FAULTED
+                             || flight_writes[fill_index].cause != flight_cause))
+        fail($sformatf(
+             "flight fill end wrote %s/%s over the verify mark",
+             flight_writes[fill_index].state.name(),
+             flight_writes[fill_index].cause.name()
+             ));
+      if (flight_writes[$].state != ENTRY_FAULTED || flight_writes[$].cause != flight_cause)
+        fail("flight tile not left faulted with the mark's cause");
+    end
+
+    // Every read of the tile is concealed, so it is decoded and verified no more
+    if (flight_classes.size() == 0) fail("flight tile never looked up");
+    foreach (flight_classes[i])
+      if (flight_classes[i] != $sformatf("conceal %s", flight_cause.name()))
+        fail($sformatf("flight tile lookup %0d was a %s", i, flight_classes[i]));
+    foreach (dispatched[i])
+      if (dispatched[i].pos == SWEEP_TILE && dispatched[i].source != SOURCE_CONCEAL)
+        fail($sformatf("flight tile dispatched from %s", dispatched[i].source.name()));
+    if (flight_decodes != 0) fail($sformatf("flight tile decoded %0d times", flight_decodes));
+    if (requests_seen != (flight_stage ? 0 : 1) || records != requests_seen)
+      fail($sformatf("flight tile verified %0d times with %0d records", requests_seen, records));
+    if (flight_reads != (flight_stage ? 1 : 2))
+      fail($sformatf("flight tile record read %0d times", flight_reads));
   endtask
 
   // Burst checks. F is the cycle D1's fill end is pushed. The fill ends are
@@ -2254,7 +2554,7 @@ module bdn_fetch_tb;
         continue;
       end
       if (verify_tile(dispatch.pos) && dispatch.source == SOURCE_CONCEAL) continue;
-      if ((sweep_mark || sweep_verify) && dispatch.pos == SWEEP_TILE
+      if ((sweep_mark || sweep_verify || flight_mode) && dispatch.pos == SWEEP_TILE
           && dispatch.source == SOURCE_CONCEAL)
         continue;
       if (dispatch.pos != requests[i%request_count]) begin
@@ -2281,10 +2581,12 @@ module bdn_fetch_tb;
     end
     check_verify_reads();
     check_sweep();
+    check_flight();
     check_burst();
     foreach (faults[i]) begin
       fault_cause_e cause;
       if (verify_tile(faults[i].pos)) continue;
+      if (flight_mode && faults[i].pos == SWEEP_TILE) continue;
       cause = expected_cause(faults[i].pos.plane, faults[i].pos.row, faults[i].pos.col);
       if (faults[i].cause == CAUSE_READ_TIMEOUT
           && edge_tile[faults[i].pos.plane][faults[i].pos.row][faults[i].pos.col]) begin

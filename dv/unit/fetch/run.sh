@@ -174,4 +174,36 @@ for n in 3 4 6; do
   run "burst_full_n$n" +seed=$((70 + n)) +rate=20 +burst=$n
 done
 
+# Verify mark of a tile while its prefetch fill is in flight. The fill's last
+# beat comes K cycles after the verify read's, so the mark is taken after the
+# fill's last beat (it then waits for the fill end), in the cycle that beat is
+# taken, or up to 36 cycles before it, on the ring model and on the ring RTL.
+# With +flight_stage=D the mark comes while the fill waits for a tracker, and
+# the fill leaves D cycles later, in the cycle the trackers see the mark (1) or
+# after it (3).
+for ring in model real; do
+  offsets=""
+  for k in 1 2 3 4 5 6 7 8 9 40; do
+    args="+seed=$((80 + k)) +rate=20 +flight=$k"
+    [[ $ring == real ]] && args="$args +real_ring"
+    run "flight_${ring}_k$k" $args
+    offsets="$offsets $(sed -n 's/^flight: .*last beat taken at M\([-+][0-9]*\);.*/\1/p' \
+      "$build/flight_${ring}_k$k.log")"
+  done
+  for offset in +0 +1 +2 +3; do
+    if [[ " $offsets " != *" $offset "* ]]; then
+      echo "FAIL  flight on the $ring ring never took the fill's last beat at M$offset"
+      failed=1
+    fi
+  done
+  if [[ " $offsets " != *" -"* ]]; then
+    echo "FAIL  flight on the $ring ring never took the mark after the fill's last beat"
+    failed=1
+  fi
+done
+for d in 1 3; do
+  run "flight_stage_d$d" +seed=$((90 + d)) +rate=20 +flight_stage=$d
+  run "ring_flight_stage_d$d" +seed=$((94 + d)) +rate=20 +flight_stage=$d +real_ring
+done
+
 exit $failed
