@@ -154,6 +154,17 @@ the tracker's event register or in the fill end queue, also waits and is
 written after it. The fill end queue and the index write register count as
 fills in flight for retirement and for the unit's idle.
 
+A mark that is written earlier, while the fill still waits for a tracker or
+for its last beat, would be lost to the fill end as well, so the fill takes it
+along. Every mark on the index write port is also copied into a register of
+its own, and the prefetcher's read stage, each tracker and the event register
+compare that copy with the tile of their fill. A match sets a flag that goes
+with the fill into its fill end, which then writes the tile faulted with the
+mark's cause. This is the case of a verify read that follows the decode of a
+miss of the tile while the tile's prefetch fill is in flight. A mark of a tile
+that the prefetcher has not walked yet is not kept, because the walk writes
+the tile in flight afterwards.
+
 Each plane has its own window and its own ring region. A window advances
 when the codec reads a row at or below the window's first row plus the job's
 trailing count, and the rows above it retire in two steps. They stop hitting

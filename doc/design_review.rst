@@ -319,7 +319,8 @@ index write port from a register (C13) was reviewed before it was built, by a
 reviewer who had only the requirements, the architecture, the interface
 document and the plan of the change. The Murphi model of the lookup pipeline
 was rewritten to the plan at the same time and found F1 and F2 as well. The
-model was then aligned with the RTL as built, and it found F6.
+model was then aligned with the RTL as built, and it found F6. F4 was fixed
+later, and the model follows that fix.
 
 .. list-table::
    :header-rows: 1
@@ -365,8 +366,23 @@ model was then aligned with the RTL as built, and it found F6.
        design before the change did the same. It needs a miss of the tile
        decoded while its prefetch fill is in flight.
      - Low
-     - None. Listed in the README's known issues.
-     - Not covered
+     - The fill takes the mark along. Every mark written to the index is
+       also copied into a register of its own, and the prefetcher's read
+       stage, the trackers and the event register compare it with their fill.
+       A match sets a flag that the fill end carries, and the fill end then
+       writes the tile faulted with the mark's cause. The checker's
+       ``mark_kept_by_fill_end`` asserts that no fill end writes a marked
+       tile present within the job. A mark of a tile that the prefetcher has
+       not walked yet is still lost (README known issues).
+     - Fetch bench ``flight_model_k*`` and ``flight_real_k*``, where the
+       fill's last beat is taken from 5 cycles before the verify mark to 36
+       cycles after it, and ``flight_stage_d*`` and ``ring_flight_stage_d*``
+       (the fill waiting for a tracker). Every case with the last beat in the
+       mark's cycle or later, and every stage case, failed before the fix.
+       Planted copies, each without one of the event register's compare, the
+       forward into the event that the tracker loads, the read stage's
+       compare and the read stage's forward into its request, fail only the
+       cases meant for that step. ``make model`` (lookup pipeline)
    * - F5
      - If only the ring's own registered copy of the write were compared, a
        lookup that reads the index in the cycle before the write would be
