@@ -9,13 +9,13 @@ source_root=$(cd "${BDN_ROOT:-$repo}" && pwd)
 work=${PNR_WORK:-$repo/build/pnr}
 num_cores=${NUM_CORES:-2}
 
-# Units above 40,000 cells go as their sub-modules, each whole
-default_units="bdn_job_ctrl bdn_write_engine bdn_aperture bdn_header_mgr
-  bdn_ring_bank bdn_ring_index bdn_ring_alloc bdn_ring_load
-  bdn_fetch_tracker bdn_fetch_prefetch bdn_fetch_lookup bdn_fetch_miss
-  bdn_fetch_dispatch bdn_fetch_verify
-  bdn_compressor_lane bdn_compressor_assembler
-  bdn_decompressor_parser bdn_decompressor_output"
+# Units above 40,000 cells go as their sub-modules, each whole. The
+# smallest pieces go first, so that a run cut short still has pass lines.
+default_units="bdn_fetch_lookup bdn_ring_load bdn_fetch_verify bdn_ring_bank
+  bdn_fetch_prefetch bdn_ring_alloc bdn_decompressor_parser
+  bdn_fetch_dispatch bdn_ring_index bdn_fetch_miss bdn_decompressor_output
+  bdn_compressor_lane bdn_job_ctrl bdn_fetch_tracker bdn_aperture
+  bdn_write_engine bdn_header_mgr bdn_compressor_assembler"
 read -r -a units <<< "$(echo ${UNIT:-$default_units})"
 
 if [[ -z "${FLOW_HOME:-}" || ! -f "$FLOW_HOME/Makefile" ]]; then
