@@ -642,10 +642,11 @@ floorplan with macro placement, placement, clock tree, global and detailed
 routing, and the final report), from the same ``syn/config.mk`` and
 ``syn/constraint.sdc`` as ``make synth``. The flow takes a design of up to
 40,000 cells in one piece. Job control, the write engine, the aperture and the
-header manager are laid out alone and at full size, in that order, and then
-the sub-modules of the ring, the fetch engine, the compressor and the
-decompressor, each whole and at its default parameters. The README's synthesis
-section lists the pieces, their sizes and what the split leaves out.
+header manager are laid out alone and at full size, and the ring, the fetch
+engine, the compressor and the decompressor as their sub-modules, each whole
+and at its default parameters. The pieces go smallest first, so that a run
+cut short still gives pass lines. The README's synthesis section lists the
+pieces, their sizes and what the split leaves out.
 ``make pnr UNIT=bdn_job_ctrl`` runs one piece. Each run starts clean, and
 ``PNR_RESUME=1`` lets the flow continue from the last step it finished.
 
@@ -679,7 +680,10 @@ They give X on the read port in every cycle that follows no read. The
 testbench is generated from the netlist's port list. It holds every input at
 zero, drives reset from X to low for 8 cycles, releases it and checks the
 control outputs listed in ``dv/netlist/control_outputs.txt`` at every falling
-clock edge for 32 cycles. Data outputs with unknown bits are printed only.
+clock edge for 32 cycles. Data outputs with unknown bits are printed only. A
+unit without a reset input must list no control output. The ring bank is the
+one such piece: its only flops are the RAM wrapper's read row and hold
+registers, and the ring qualifies the bank's outputs with its own read valid.
 
 Top-level test on the block's netlist
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
