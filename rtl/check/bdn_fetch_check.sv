@@ -184,6 +184,8 @@ module bdn_fetch_check
       || (fill_end_leave && fill_end_head == fill_end_tail));
   fill_written_owned :
   assert property (rng_fch_fill_written |-> carried_open_q != '0);
+  fill_word_taken_once :
+  assert property (fch_rng_fill_valid && rng_fch_fill_ready |-> tracker_event_fire);
   fill_written_counted :
   assert property (fill_written_count <= carried_queued);
 

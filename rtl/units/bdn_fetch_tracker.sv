@@ -522,8 +522,11 @@ module bdn_fetch_tracker
     end
   end
 
-  // Prefetch fill beats go straight into the ring
-  assign fch_rng_fill_valid = event_valid_q && event_q.kind == READ_FILL && event_q.has_data;
+  // Prefetch fill beats go straight into the ring. A failed last beat that
+  // waits for the fault queue is not offered, because the ring would take it
+  // again in every cycle it waits and count one written fill for each.
+  assign fch_rng_fill_valid = event_valid_q && event_q.kind == READ_FILL && event_q.has_data
+      && !(event_needs_fault && !fault_push_ready);
   assign fch_rng_fill_word = '{
           plane: event_q.pos.plane,
           sector: event_q.sector,
