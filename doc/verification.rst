@@ -426,9 +426,9 @@ Task            Tiles and holds                      Depth  Decoded by
 The cycle in the last column is the latest at which the harness accepts the
 last beat of the last tile, and it was found by simulating the harness with
 random tiles. A depth one step past it takes in the whole encode and decode,
-and only ``units`` goes that far. The other two stop at the depth that
-``abc bmc3`` passes in about 20 minutes, so they hold for the first
-30 and 36 cycles after reset only and never reach the decode deadline. From
+and of the bounded runs only ``units`` goes that far. The other two stop at
+the depth that ``abc bmc3`` passes in about 20 minutes, so they hold for the
+first 30 and 36 cycles after reset only and never reach the decode deadline. From
 step 27 on, each step took several times as long as the one before it (in a
 trial run with holds, step 27 took 5 minutes and step 28 another 13), and
 runs of the same task differed by up to a factor of two. Leaving the upper
@@ -446,6 +446,27 @@ These tasks run on ``abc bmc3``, which went much further in the same time
 than ``smtbmc`` with Bitwuzla. The netlist is lowered to gates first and every
 undefined bit left in it (an out-of-range read, for example) is made a free
 input, so the proof also holds for any value those bits take.
+
+The cover task ``units_cover`` shows that the harness really reaches its
+decode, so the bounded runs are not vacuous. It has six cover statements: a
+decoded tile, a decoded compressed tile in chroma and one in luma at 4 bits, a
+raw tile, and a constant tile in each plane. The solver (smtbmc with yices)
+looks for them at step 42 only (``skip 42`` at depth 43). The decoded flag and
+the tile's mode, plane and depth never change once set, so a cover met at
+step 42 stands for a tile that was decoded by then. We skip the earlier steps
+because a search from step 0 must first prove each of them unreachable, and
+such a run had met no cover statement through step 34 after 50 minutes.
+smtbmc also checks every assertion of the harness along each cover trace, so
+each trace is a decode that passes all of the round-trip checks.
+
+The task met all six cover statements at step 42 in 485 s of processor time
+(548 s wall time on a loaded machine). In its traces the raw and constant
+tiles were decoded at step 37, the compressed 3-bit tiles at step 41 and the
+compressed 4-bit tile at step 42, which are the cycles that simulation of the
+harness gives for these modes, and both the ring and the miss buffer delivered
+a record. The same task with Bitwuzla met its first cover statement in about
+2 minutes but then spent more than 9 minutes writing the trace and was
+stopped, so the task uses yices.
 
 Besides the steps of the lanes' proof, this harness asserts that each
 record's CRC field is the CRC of its words, that the decompressor's record

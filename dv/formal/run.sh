@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
-# Runs the SymbiYosys proofs, or those of the folders named as arguments, and
-# prints one line per proof. FORMAL_SET=ci leaves out the proofs marked long,
-# which take hours. Each proof takes a job slot, the longest first.
+# Runs the SymbiYosys proofs, or those of the folders or folder/task pairs
+# named as arguments, and prints one line per proof. FORMAL_SET=ci leaves out
+# the proofs marked long, which take hours. Each proof takes a job slot, the
+# longest first.
 set -u
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -21,7 +22,8 @@ slots_init
 # after reset only, and a cover task passes when every cover statement of its
 # harness is reached. The round trip's bmc-26 takes in the whole of its one
 # tile, which is decoded by cycle 19, and bmc-28 the same tile with up to two
-# stall cycles. The units' round trip (units) decodes its tile by cycle 42.
+# stall cycles. The units' round trip (units) decodes its tile by cycle 42,
+# and its cover task (units_cover) looks for the decode at step 42 only.
 # The runs with holds (units_hold) and with two tiles (units_two) stop short
 # of the decode, at the depth that abc bmc3 passes in about 20 minutes. The
 # decompressor's dispatch bound (decompressor_unit bound) is bounded as well.
@@ -29,6 +31,7 @@ proofs=(
   "codec_roundtrip units bmc-43 7200 long"
   "codec_roundtrip units_hold bmc-30 5400 long"
   "codec_roundtrip units_two bmc-36 5400 long"
+  "codec_roundtrip units_cover cover 1800 long"
   "decompressor_unit bound bmc-40 5400 long"
   "ring_alloc luma full 1800"
   "ring_alloc chroma full 1500"
@@ -97,7 +100,7 @@ mkdir -p "$results"
 selected=()
 for entry in "${proofs[@]}"; do
   read -r name task kind proof_limit long <<<"$entry"
-  if [ $# -gt 0 ] && [[ " $* " != *" $name "* ]]; then continue; fi
+  if [ $# -gt 0 ] && [[ " $* " != *" $name "* && " $* " != *" $name/$task "* ]]; then continue; fi
   [ "$set_name" = ci ] && [ "${long:-}" = long ] && continue
   [ "$proof_limit" = long ] && proof_limit=
   selected+=("${proof_limit:-$limit} $name $task $kind")

@@ -27,7 +27,10 @@ units_hold: depth 30
 units_two: mode bmc
 units_two: depth 36
 units_cover: mode cover
-units_cover: depth 60
+# Look for the covers at step 42 only. Each of them holds from the decode on,
+# and a search from step 0 stalls proving the steps before it unreachable.
+units_cover: depth 43
+units_cover: skip 42
 
 [engines]
 bmc: smtbmc bitwuzla
