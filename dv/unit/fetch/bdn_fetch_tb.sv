@@ -330,6 +330,7 @@ module bdn_fetch_tb;
     job_desc.window_rows[1] = 7'd4;
     job_desc.trailing_rows[0] = 7'd2;
     job_desc.trailing_rows[1] = 7'd1;
+    if ($test$plusargs("ahead")) job_desc.trailing_rows[0] = 7'd4;
     if (!$value$plusargs("luma_sectors=%d", luma_sectors)) luma_sectors = 96;
     job_desc.luma_sectors = (SECTOR_W + 1)'(luma_sectors);
     job_desc.read_timeout = TIMEOUT_W'(read_timeout);
@@ -361,6 +362,28 @@ module bdn_fetch_tb;
     end
   end
 
+  // With +ahead=row or +ahead=col the codec waits until the luma region is
+  // full, which stops the luma walk at tile 3/5. It then reads one tile ahead
+  // of the walk, 4/2 (its row not yet in a row slot) or 3/7 (its row in its
+  // slot), which misses. The record disagrees with its header on every
+  // decode, so the decompressor side asks for a verify read, and the codec
+  // goes on once the verify mark is taken. Luma trails by four rows here, so
+  // that the read does not move the window and the walk stays where it is
+  // until the codec reads row 5. The codec reads the tile once more after
+  // luma row 6, in place of its reads in raster order, while its row is still
+  // in the window, and waits for that read until the walk's fill end of the
+  // tile is written.
+  function automatic tile_pos_t ahead_plusarg();
+    string kind;
+    if ($value$plusargs("ahead=%s", kind) && kind == "col")
+      return '{plane: 1'b0, row: ROW_W'(3), col: COL_W'(7)};
+    return '{plane: 1'b0, row: ROW_W'(4), col: COL_W'(2)};
+  endfunction
+
+  bit ahead_mode = $test$plusargs("ahead");
+  tile_pos_t ahead_tile = ahead_plusarg();
+  int ahead_again = -1;
+
   // Codec requests: luma then chroma in raster order, some tiles twice, and
   // a few reads back above the window
   tile_pos_t requests[$];
@@ -374,6 +397,8 @@ module bdn_fetch_tb;
   function automatic void request_row(int plane, int row);
     if (intra_row(plane, row)) return;
     for (int col = 0; col < WIDTH; col++) begin
+      if (ahead_mode && ahead_tile == '{plane: plane[0], row: ROW_W'(row), col: COL_W'(col)})
+        continue;
       requests.push_back('{plane: plane[0], row: ROW_W'(row), col: COL_W'(col)});
       if ((row + col) % 7 == 3)
         requests.push_back('{plane: plane[0], row: ROW_W'(row), col: COL_W'(col)});
@@ -432,6 +457,7 @@ module bdn_fetch_tb;
     skip_mode = $test$plusargs("skip");
     if (pause_mode) requests.push_back('{plane: 1'b1, row: ROW_W'(3), col: '0});
     if (sweep_at >= 0 || flight_mode) requests.push_back(SWEEP_TILE);
+    if (ahead_mode) requests.push_back(ahead_tile);
     if (tall_mode) begin
       for (int row = 0; row < height / 2; row++) begin
         request_row(0, 2 * row);
@@ -449,6 +475,10 @@ module bdn_fetch_tb;
             requests.push_back('{plane: 1'b0, row: ROW_W'(3), col: COL_W'(2)});
           if (plane == 0 && (row == 6 || row == 7))
             requests.push_back('{plane: 1'b0, row: ROW_W'(5), col: COL_W'(1)});
+          if (ahead_mode && plane == 0 && row == 6) begin
+            ahead_again = requests.size();
+            requests.push_back(ahead_tile);
+          end
         end
       end
     end
@@ -1204,6 +1234,8 @@ module bdn_fetch_tb;
   int flight_left = 0;
   longint flight_release = -1;
   int flight_decodes = 0;
+  int ahead_decodes = 0;
+  int ahead_ring_decodes = 0;
 
   function automatic bit flight_window();
     return flight_release >= 0 && flight_left > 0;
@@ -1574,6 +1606,18 @@ module bdn_fetch_tb;
                 dcp_fch_mark_cause[d] <= CAUSE_LENGTH;
                 flight_decodes++;
               end
+
+              // The ahead tile likewise, from either source. Only a ring
+              // decode marks the tile.
+              if (ahead_mode && load.dispatch.pos == ahead_tile) begin
+                if (load.dispatch.source == SOURCE_RING) begin
+                  dcp_fch_mark_valid[d] <= 1'b1;
+                  dcp_fch_mark_pos[d]   <= load.dispatch.pos;
+                  dcp_fch_mark_cause[d] <= CAUSE_LENGTH;
+                  ahead_ring_decodes++;
+                end
+                ahead_decodes++;
+              end
               load_count[d]++;
             end
           end
@@ -1918,8 +1962,8 @@ module bdn_fetch_tb;
   endtask
 
   initial begin
-    request_gate = (pause_mode || sweep_at >= 0 || burst_count > 0 || flight_mode) ? 0
-        : 32'h7fff_ffff;
+    request_gate = (pause_mode || sweep_at >= 0 || burst_count > 0 || flight_mode || ahead_mode)
+        ? 0 : 32'h7fff_ffff;
     if (pause_mode) begin
       wait (job_active);
       repeat (PAUSE_CYCLES) @(posedge clk);
@@ -2289,6 +2333,180 @@ module bdn_fetch_tb;
       fail($sformatf("flight tile record read %0d times", flight_reads));
   endtask
 
+  // Ahead checks. M is the cycle the tile's first verify mark is taken and A
+  // the cycle of the walk's index write of the tile. The bench keeps the
+  // tile's index writes and lookups, and asks for a verify read after each
+  // decode of the tile.
+  longint ahead_mark = -1;
+  longint ahead_walk = -1;
+  longint ahead_fill_write = -1;
+  fault_cause_e ahead_cause = CAUSE_NONE;
+  bit ahead_in_slot = 1'b0;
+  bit ahead_stalled = 1'b0;
+  int ahead_decodes_asked = 0;
+  index_entry_t ahead_writes[$];
+  longint ahead_write_cycles[$];
+  bit ahead_write_walk[$];
+  bit ahead_write_fill[$];
+  string ahead_classes[$];
+  longint ahead_class_cycles[$];
+
+  always @(posedge clk) begin
+    if (rst_n && ahead_mode) begin
+      if (ahead_mark < 0 && u_dut.verify_mark_valid && u_dut.verify_mark_ready
+          && u_dut.verify_mark_pos == ahead_tile) begin
+        ahead_mark = cycle;
+        ahead_cause = u_dut.verify_mark_cause;
+        ahead_in_slot = u_dut.slot_valid_q[ahead_tile.row[5:0]]
+            && u_dut.slot_row_q[ahead_tile.row[5:0]] == ahead_tile.row;
+      end
+      if (fch_rng_index_wr_valid && fch_rng_index_wr_pos == ahead_tile) begin
+        ahead_writes.push_back(fch_rng_index_wr_entry);
+        ahead_write_cycles.push_back(cycle);
+        ahead_write_walk.push_back(fch_rng_index_wr_walk);
+        ahead_write_fill.push_back(u_dut.index_write_fill_q);
+        if (fch_rng_index_wr_walk && ahead_walk < 0) ahead_walk = cycle;
+        if (u_dut.index_write_fill_q && ahead_walk >= 0 && ahead_fill_write < 0)
+          ahead_fill_write = cycle;
+      end
+      if (u_dut.lookup_queue_valid && u_dut.lookup_queue_entry.pos == ahead_tile) begin
+        queue_entry_t entry;
+        entry = u_dut.lookup_queue_entry;
+        if (entry.source == SOURCE_RING) ahead_classes.push_back(entry.wait_fill ? "merge" : "hit");
+        else if (entry.source == SOURCE_MISS) ahead_classes.push_back("miss");
+        else ahead_classes.push_back($sformatf("conceal %s", entry.cause.name()));
+        ahead_class_cycles.push_back(cycle);
+      end
+      if (ahead_decodes > ahead_decodes_asked) begin
+        verify_queue[0].push_back(ahead_tile);
+        ahead_decodes_asked++;
+      end
+    end
+  end
+
+  // The codec reads the tile once the luma walk has stopped, goes on once the
+  // tile's verify mark is taken, and reads it again once the walk's fill end
+  // of the tile is written. Each wait ends after 20,000 cycles at the latest,
+  // so that the run ends and reports.
+  initial begin
+    if (ahead_mode) begin
+      wait (job_active);
+      repeat (3000) @(posedge clk);
+      ahead_stalled = fch_rng_alloc_valid && !rng_fch_alloc_ready && !fch_rng_alloc_plane
+          && fch_rng_alloc_row == ROW_W'(3);
+      request_gate = 1;
+      while (ahead_mark < 0 && cycle < 20000) @(posedge clk);
+      repeat (5) @(posedge clk);
+      request_gate = ahead_again;
+      while (ahead_fill_write < 0 && cycle < 40000) @(posedge clk);
+      repeat (5) @(posedge clk);
+      request_gate = 32'h7fff_ffff;
+    end
+  end
+
+  function automatic string ahead_at(longint at);
+    if (at < 0 || ahead_mark < 0) return "never";
+    return $sformatf(
+        "M%s%0d", at >= ahead_mark ? "+" : "-", at >= ahead_mark ? at - ahead_mark : ahead_mark - at
+    );
+  endfunction
+
+  // A verify mark stands for the rest of the job, also when the walk reaches
+  // the tile after it. The walk's fill end then writes the tile faulted with
+  // the mark's cause, so no read after the walk decodes the record again.
+  task automatic check_ahead();
+    string writes;
+    string lookups;
+    string cause_text;
+    int requests_seen;
+    int records;
+    longint fill_write;
+    if (!ahead_mode) return;
+    writes = "";
+    foreach (ahead_writes[i]) begin
+      writes = {
+        writes,
+        $sformatf(
+            " %s%s/%s@%s",
+            ahead_write_walk[i] ? "walk " : ahead_write_fill[i] ? "fill " : "",
+            ahead_writes[i].state.name(),
+            ahead_writes[i].cause.name(),
+            ahead_at(
+                ahead_write_cycles[i]
+            )
+        )
+      };
+    end
+    lookups = "";
+    foreach (ahead_classes[i])
+      lookups = {lookups, $sformatf(" %s@%s", ahead_classes[i], ahead_at(ahead_class_cycles[i]))};
+    requests_seen = 0;
+    foreach (verify_sent[i]) if (verify_sent[i] == ahead_tile) requests_seen++;
+    records = 0;
+    foreach (faults[i]) begin
+      if (faults[i].pos == ahead_tile) begin
+        records++;
+        if (faults[i].cause != verify_cause(ahead_tile) || faults[i].tag != REF_TAG)
+          fail($sformatf("ahead tile record %s", faults[i].cause.name()));
+      end
+    end
+    $display(
+        "ahead: tile %0d/%0d/%0d, luma walk %s at the codec's first read, verify mark %s at M with the row %s its slot, walk write at %s; index writes%s; lookups%s; %0d decodes (%0d from the ring), %0d verify requests, %0d records",
+        ahead_tile.plane, ahead_tile.row, ahead_tile.col,
+        ahead_stalled ? "stopped at row 3" : "not stopped", ahead_cause.name(),
+        ahead_in_slot ? "in" : "not in", ahead_at(ahead_walk), writes, lookups, ahead_decodes,
+        ahead_ring_decodes, requests_seen, records);
+
+    // The arrangement the case is for
+    if (ahead_mark < 0 || ahead_walk < 0) begin
+      fail("ahead tile never marked or never walked");
+      return;
+    end
+    if (!ahead_stalled) fail("ahead arrangement not reached: the luma walk had not stopped");
+    if (ahead_walk < ahead_mark)
+      fail("ahead arrangement not reached: the walk wrote the tile before its mark");
+    if (ahead_in_slot != (ahead_tile.row == ROW_W'(3)))
+      fail("ahead arrangement not reached: the row slot at the mark");
+    if (ahead_cause != verify_cause(ahead_tile))
+      fail($sformatf("ahead verify mark cause %s", ahead_cause.name()));
+
+    // The walk's fill end keeps the mark
+    fill_write = -1;
+    foreach (ahead_writes[i]) begin
+      if (ahead_write_fill[i] && ahead_write_cycles[i] == ahead_fill_write) begin
+        fill_write = ahead_write_cycles[i];
+        if (ahead_writes[i].state != ENTRY_FAULTED || ahead_writes[i].cause != ahead_cause)
+          fail($sformatf(
+               "ahead fill end wrote %s/%s over the verify mark",
+               ahead_writes[i].state.name(),
+               ahead_writes[i].cause.name()
+               ));
+      end
+    end
+    if (fill_write < 0) fail("ahead tile fill end never written");
+    if (ahead_writes[$].state != ENTRY_FAULTED || ahead_writes[$].cause != ahead_cause)
+      fail("ahead tile not left faulted with the mark's cause");
+
+    // Reads after the walk merge and are concealed, or are concealed at lookup
+    cause_text = $sformatf("conceal %s", ahead_cause.name());
+    foreach (ahead_classes[i]) begin
+      if (ahead_class_cycles[i] > ahead_walk + 3) begin
+        if (ahead_classes[i] != "merge" && ahead_classes[i] != cause_text)
+          fail($sformatf("ahead tile lookup %0d after the walk was a %s", i, ahead_classes[i]));
+        else if (fill_write >= 0 && ahead_class_cycles[i] > fill_write + 3
+                 && ahead_classes[i] != cause_text)
+          fail($sformatf("ahead tile lookup %0d after its fill end was a %s", i, ahead_classes[i]));
+      end
+    end
+    if (fill_write < 0 || ahead_class_cycles.size() == 0 || ahead_class_cycles[$] <= fill_write + 3)
+      fail("ahead arrangement not reached: no read of the tile after its fill end");
+    foreach (dispatched[i])
+      if (dispatched[i].pos == ahead_tile && dispatched[i].source == SOURCE_RING)
+        fail($sformatf("ahead tile dispatched from the ring"));
+    if (ahead_ring_decodes != 0)
+      fail($sformatf("ahead tile decoded %0d times from the ring", ahead_ring_decodes));
+  endtask
+
   // Burst checks. F is the cycle D1's fill end is pushed. The fill ends are
   // expected to leave the queue in order, D1 with its pulse, each timeout as
   // soon as it is at the head and D2 with its pulse or, when that came while
@@ -2557,6 +2775,7 @@ module bdn_fetch_tb;
       if ((sweep_mark || sweep_verify || flight_mode) && dispatch.pos == SWEEP_TILE
           && dispatch.source == SOURCE_CONCEAL)
         continue;
+      if (ahead_mode && dispatch.pos == ahead_tile && dispatch.source == SOURCE_CONCEAL) continue;
       if (dispatch.pos != requests[i%request_count]) begin
         fail($sformatf("dispatch %0d out of order", i));
       end else if (!dispatch.shared) begin
@@ -2582,11 +2801,13 @@ module bdn_fetch_tb;
     check_verify_reads();
     check_sweep();
     check_flight();
+    check_ahead();
     check_burst();
     foreach (faults[i]) begin
       fault_cause_e cause;
       if (verify_tile(faults[i].pos)) continue;
       if (flight_mode && faults[i].pos == SWEEP_TILE) continue;
+      if (ahead_mode && faults[i].pos == ahead_tile) continue;
       cause = expected_cause(faults[i].pos.plane, faults[i].pos.row, faults[i].pos.col);
       if (faults[i].cause == CAUSE_READ_TIMEOUT
           && edge_tile[faults[i].pos.plane][faults[i].pos.row][faults[i].pos.col]) begin

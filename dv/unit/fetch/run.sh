@@ -206,4 +206,13 @@ for d in 1 3; do
   run "ring_flight_stage_d$d" +seed=$((94 + d)) +rate=20 +flight_stage=$d +real_ring
 done
 
+# Verify mark of a tile ahead of the prefetcher. The luma walk waits for region
+# space while the codec misses a tile whose row has no row slot yet (row) or
+# whose row is the one being walked (col), and the verify read ends before the
+# walk reaches the tile.
+for kind in row col; do
+  run "ahead_${kind}_model" +seed=41 +rate=20 +ahead=$kind
+  run "ahead_${kind}_real" +seed=42 +rate=20 +ahead=$kind +real_ring
+done
+
 exit $failed
