@@ -85,6 +85,7 @@ module bdn_fetch_check
     input tile_pos_t          mark_pos,
     input logic               verify_mark_taken,
     input tile_pos_t          verify_mark_pos,
+    input logic               held_full,
 
     // Queues that have no back pressure
     input logic [DECOMPRESSORS-1:0][1:0] mark_count,
@@ -101,6 +102,7 @@ module bdn_fetch_check
 
     // Prefetch against the windows
     input logic [      1:0][   ROW_W-1:0] rng_fch_window_first,
+    input logic [      1:0][   ROW_W-1:0] rng_fch_tail_row,
     input logic [      1:0][WINDOW_W-1:0] window_rows,
     input logic                           walk_fire,
     input logic                           walk_plane,
@@ -257,33 +259,96 @@ module bdn_fetch_check
 
   // A mark stands for the rest of the job. A tile marked on the index write
   // port stays marked until its next walk write, so a fill end of the tile,
-  // also one that was in flight at the mark, writes it faulted.
+  // also one that was in flight at the mark, writes it faulted. A verify mark
+  // of a tile that the walk has not written yet, whose row is not below the
+  // tail row, stands as well. The walk then writes the tile faulted or in
+  // flight and the tile stays marked. Such a mark may only be dropped when it
+  // is taken while the prefetcher's held marks are all in use, or once the
+  // tile's row is below the tail row, which the walk never writes again.
   tile_pos_t marked_q[$];
+  tile_pos_t ahead_q[$];
+  logic [1:0] walked_valid_q;
+  tile_pos_t [1:0] walked_q;
   logic mark_cleared_q;
+  logic ahead_cleared_q;
+  logic ahead_walked_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       marked_q.delete();
-      mark_cleared_q <= 1'b0;
+      ahead_q.delete();
+      walked_valid_q  <= '0;
+      mark_cleared_q  <= 1'b0;
+      ahead_cleared_q <= 1'b0;
+      ahead_walked_q  <= 1'b0;
     end else begin
-      mark_cleared_q <= 1'b0;
+      mark_cleared_q  <= 1'b0;
+      ahead_cleared_q <= 1'b0;
+      ahead_walked_q  <= 1'b0;
       if (job_start) begin
         marked_q.delete();
-      end else if (index_wr_valid) begin
-        int found;
-        found = -1;
-        foreach (marked_q[i]) if (marked_q[i] == index_wr_pos) found = i;
-        if (index_wr_fill && found >= 0 && index_wr_state != ENTRY_FAULTED) begin
-          mark_cleared_q <= 1'b1;
+        ahead_q.delete();
+        walked_valid_q <= '0;
+      end else begin
+        logic [1:0] walked_valid;
+        tile_pos_t [1:0] walked;
+        logic ahead;
+        walked_valid = walked_valid_q;
+        walked = walked_q;
+
+        // Index writes
+        if (index_wr_valid) begin
+          int found;
+          int held;
+          found = -1;
+          held  = -1;
+          foreach (marked_q[i]) if (marked_q[i] == index_wr_pos) found = i;
+          foreach (ahead_q[i]) if (ahead_q[i] == index_wr_pos) held = i;
+          if (index_wr_fill && found >= 0 && index_wr_state != ENTRY_FAULTED) begin
+            mark_cleared_q <= 1'b1;
+          end
+          if (index_wr_walk) begin
+            walked_valid[index_wr_pos.plane] = 1'b1;
+            walked[index_wr_pos.plane] = index_wr_pos;
+            if (held >= 0) begin
+              ahead_walked_q <= 1'b1;
+              if (index_wr_state != ENTRY_FAULTED && index_wr_state != ENTRY_INFLIGHT) begin
+                ahead_cleared_q <= 1'b1;
+              end
+              ahead_q.delete(held);
+              if (found < 0) marked_q.push_back(index_wr_pos);
+            end else if (found >= 0) begin
+              marked_q.delete(found);
+            end
+          end
+          if (!index_wr_walk && !index_wr_fill && found < 0) marked_q.push_back(index_wr_pos);
         end
-        if (index_wr_walk && found >= 0) marked_q.delete(found);
-        if (!index_wr_walk && !index_wr_fill && found < 0) marked_q.push_back(index_wr_pos);
+
+        // Verify marks ahead of the walk
+        for (int i = ahead_q.size() - 1; i >= 0; i--) begin
+          if (ahead_q[i].row < rng_fch_tail_row[ahead_q[i].plane]) ahead_q.delete(i);
+        end
+        ahead = verify_mark_taken && !held_full
+            && verify_mark_pos.row >= rng_fch_tail_row[verify_mark_pos.plane]
+            && (!walked_valid[verify_mark_pos.plane]
+                || {verify_mark_pos.row, verify_mark_pos.col}
+                > {walked[verify_mark_pos.plane].row, walked[verify_mark_pos.plane].col});
+        foreach (ahead_q[i]) if (ahead_q[i] == verify_mark_pos) ahead = 1'b0;
+        if (ahead) ahead_q.push_back(verify_mark_pos);
+        walked_valid_q <= walked_valid;
+        walked_q <= walked;
       end
     end
   end
 
   mark_kept_by_fill_end :
   assert property (!mark_cleared_q);
+  mark_held_by_walk :
+  assert property (!ahead_cleared_q);
+
+  // A walk write of a tile whose verify mark came first
+  c_mark_held_walk :
+  cover property (ahead_walked_q);
 
   // Each plane's lookup results fit in its own queue, whatever the other
   // plane's region holds
@@ -577,6 +642,7 @@ bind bdn_fetch bdn_fetch_check u_fetch_check (
     .mark_pos            (mark_pos),
     .verify_mark_taken   (verify_mark_valid && verify_mark_ready),
     .verify_mark_pos     (verify_mark_pos),
+    .held_full           (u_prefetch.held_valid_q == '1),
     .mark_count          (mark_count),
     .prefetch_push       (u_prefetch.item_push),
     .prefetch_count      (u_prefetch.item_count),
@@ -587,6 +653,7 @@ bind bdn_fetch bdn_fetch_check u_fetch_check (
     .marker_loads        (u_dispatch.loads_q),
     .owed_count          (u_dispatch.owed_count),
     .rng_fch_window_first(rng_fch_window_first),
+    .rng_fch_tail_row    (rng_fch_tail_row),
     .window_rows         (job_desc.window_rows),
     .walk_fire           (u_prefetch.walk_fire),
     .walk_plane          (u_prefetch.prefetch_lookup_pos.plane),

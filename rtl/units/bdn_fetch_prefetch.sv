@@ -5,6 +5,8 @@
 // that order, so the in-flight entry is always written before the fill can
 // complete. Each plane has its own lookup credits and result queue, so a plane
 // whose region is full never holds up the other plane's walk or allocations.
+// A verify mark of a tile that the walk has not written yet is held here and
+// goes with the tile's fill when the walk reaches it.
 
 module bdn_fetch_prefetch
   import bdn_pkg::*;
@@ -52,6 +54,9 @@ module bdn_fetch_prefetch
     input  logic          index_mark_valid,
     input  tile_pos_t     index_mark_pos,
     input  fault_cause_e  index_mark_cause,
+    input  logic          verify_mark_valid,
+    input  tile_pos_t     verify_mark_pos,
+    input  fault_cause_e  verify_mark_cause,
     input  logic          tracker_event_fire,
     /* verilator lint_off UNUSEDSIGNAL */  // header row ends only
     input  read_event_t   tracker_event,
@@ -66,6 +71,7 @@ module bdn_fetch_prefetch
 );
 
   localparam int unsigned CREDITS = 4;
+  localparam int unsigned HELD_MARKS = 4;
   localparam int unsigned HEADER_AHEAD = 2;
   localparam int unsigned COUNT_W = $clog2(CREDITS + 1);
   // Lookups in flight never exceed both planes' credits, so a walk order
@@ -151,6 +157,21 @@ module bdn_fetch_prefetch
   fault_cause_e read_mark_cause_q;
   logic header_request;
   logic header_plane;
+
+  // Held verify marks
+  logic [1:0] walked_valid_q;
+  logic [1:0][ROW_W-1:0] walked_row_q;
+  logic [1:0][COL_W-1:0] walked_col_q;
+  logic mark_ahead;
+  logic [HELD_MARKS-1:0] held_valid_q;
+  tile_pos_t [HELD_MARKS-1:0] held_pos_q;
+  fault_cause_e [HELD_MARKS-1:0] held_cause_q;
+  logic [HELD_MARKS-1:0] held_same;
+  logic [HELD_MARKS-1:0] held_hit;
+  logic [HELD_MARKS-1:0] held_gone;
+  logic [HELD_MARKS-1:0] held_push;
+  logic write_held;
+  fault_cause_e write_held_cause;
 
   assign enabled = job_active && !job_start && !job_drain && !job_abort;
 
@@ -420,11 +441,81 @@ module bdn_fetch_prefetch
     if (write_load && head_take) write_stage_q <= write_next;
   end
 
-  // Index write, then the fill read
+  // Index write, then the fill read. A held mark of a tile without a header
+  // turns the tile faulted here, because no fill will write it.
   assign prefetch_index_valid = write_valid_q && (!write_stage_q.read || !read_valid_q || read_leave);
   assign prefetch_index_pos = write_stage_q.pos;
-  assign prefetch_index_entry = write_stage_q.entry;
   assign write_leave = prefetch_index_valid && prefetch_index_ready;
+
+  always_comb begin
+    prefetch_index_entry = write_stage_q.entry;
+    if (write_held && write_stage_q.entry.state == ENTRY_EMPTY) begin
+      prefetch_index_entry.state = ENTRY_FAULTED;
+      prefetch_index_entry.cause = write_held_cause;
+    end
+  end
+
+  // Verify marks ahead of the walk. A verify read can end before the walk
+  // reaches its tile, after a miss of a tile ahead of the walk. Index writes
+  // of such a tile are lost, to the row slot check or to the walk's in-flight
+  // write, so we keep the mark until the walk writes the tile. Walk writes of
+  // a plane come in raster order, so a tile is ahead when it comes after the
+  // plane's last walk write. Rows below the tail row are never walked again,
+  // and their marks leave. A mark that finds every entry in use is dropped.
+  assign mark_ahead = verify_mark_valid
+      && verify_mark_pos.row >= rng_fch_tail_row[verify_mark_pos.plane]
+      && (!walked_valid_q[verify_mark_pos.plane]
+          || verify_mark_pos.row > walked_row_q[verify_mark_pos.plane]
+          || (verify_mark_pos.row == walked_row_q[verify_mark_pos.plane]
+              && verify_mark_pos.col > walked_col_q[verify_mark_pos.plane]));
+
+  always_comb begin
+    held_push = '0;
+    write_held = 1'b0;
+    write_held_cause = CAUSE_NONE;
+    for (int m = 0; m < HELD_MARKS; m++) begin
+      held_same[m] = held_valid_q[m] && held_pos_q[m] == verify_mark_pos;
+      held_hit[m]  = held_valid_q[m] && held_pos_q[m] == write_stage_q.pos;
+      held_gone[m] = held_pos_q[m].row < rng_fch_tail_row[held_pos_q[m].plane];
+      if (held_hit[m]) begin
+        write_held = 1'b1;
+        write_held_cause = fault_cause_e'(write_held_cause | held_cause_q[m]);
+      end
+    end
+    for (int m = HELD_MARKS - 1; m >= 0; m--) begin
+      if (!held_valid_q[m]) held_push = HELD_MARKS'(1) << m;
+    end
+    if (!mark_ahead || held_same != '0) held_push = '0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walked_valid_q <= '0;
+      held_valid_q   <= '0;
+    end else if (job_start) begin
+      walked_valid_q <= '0;
+      held_valid_q   <= '0;
+    end else begin
+      if (write_leave) walked_valid_q[write_stage_q.pos.plane] <= 1'b1;
+      for (int m = 0; m < HELD_MARKS; m++) begin
+        if (held_push[m]) held_valid_q[m] <= 1'b1;
+        else if (held_gone[m] || (write_leave && held_hit[m])) held_valid_q[m] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_leave) begin
+      walked_row_q[write_stage_q.pos.plane] <= write_stage_q.pos.row;
+      walked_col_q[write_stage_q.pos.plane] <= write_stage_q.pos.col;
+    end
+    for (int m = 0; m < HELD_MARKS; m++) begin
+      if (held_push[m]) begin
+        held_pos_q[m]   <= verify_mark_pos;
+        held_cause_q[m] <= verify_mark_cause;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -448,14 +539,18 @@ module bdn_fetch_prefetch
     if (!rst_n) begin
       read_marked_q <= 1'b0;
     end else if (write_leave && write_stage_q.read) begin
-      read_marked_q <= 1'b0;
+      read_marked_q <= write_held;
     end else if (read_mark_hit) begin
       read_marked_q <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (read_mark_hit) read_mark_cause_q <= index_mark_cause;
+    if (write_leave && write_stage_q.read) begin
+      if (write_held) read_mark_cause_q <= write_held_cause;
+    end else if (read_mark_hit) begin
+      read_mark_cause_q <= index_mark_cause;
+    end
   end
 
   // An abort drops the fill still waiting for a tracker. Its ring entry stays

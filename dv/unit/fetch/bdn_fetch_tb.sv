@@ -2418,17 +2418,23 @@ module bdn_fetch_tb;
     string writes;
     string lookups;
     string cause_text;
+    string slot_text;
+    string walk_text;
     int requests_seen;
     int records;
     longint fill_write;
     if (!ahead_mode) return;
     writes = "";
     foreach (ahead_writes[i]) begin
+      string kind;
+      kind = "";
+      if (ahead_write_walk[i]) kind = "walk ";
+      else if (ahead_write_fill[i]) kind = "fill ";
       writes = {
         writes,
         $sformatf(
             " %s%s/%s@%s",
-            ahead_write_walk[i] ? "walk " : ahead_write_fill[i] ? "fill " : "",
+            kind,
             ahead_writes[i].state.name(),
             ahead_writes[i].cause.name(),
             ahead_at(
@@ -2450,12 +2456,15 @@ module bdn_fetch_tb;
           fail($sformatf("ahead tile record %s", faults[i].cause.name()));
       end
     end
+    slot_text = "not in";
+    if (ahead_in_slot) slot_text = "in";
+    walk_text = "not stopped";
+    if (ahead_stalled) walk_text = "stopped at row 3";
     $display(
         "ahead: tile %0d/%0d/%0d, luma walk %s at the codec's first read, verify mark %s at M with the row %s its slot, walk write at %s; index writes%s; lookups%s; %0d decodes (%0d from the ring), %0d verify requests, %0d records",
-        ahead_tile.plane, ahead_tile.row, ahead_tile.col,
-        ahead_stalled ? "stopped at row 3" : "not stopped", ahead_cause.name(),
-        ahead_in_slot ? "in" : "not in", ahead_at(ahead_walk), writes, lookups, ahead_decodes,
-        ahead_ring_decodes, requests_seen, records);
+        ahead_tile.plane, ahead_tile.row, ahead_tile.col, walk_text, ahead_cause.name(), slot_text,
+        ahead_at(ahead_walk), writes, lookups, ahead_decodes, ahead_ring_decodes, requests_seen,
+        records);
 
     // The arrangement the case is for
     if (ahead_mark < 0 || ahead_walk < 0) begin
