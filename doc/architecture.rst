@@ -161,9 +161,32 @@ its own, and the prefetcher's read stage, each tracker and the event register
 compare that copy with the tile of their fill. A match sets a flag that goes
 with the fill into its fill end, which then writes the tile faulted with the
 mark's cause. This is the case of a verify read that follows the decode of a
-miss of the tile while the tile's prefetch fill is in flight. A mark of a tile
-that the prefetcher has not walked yet is not kept, because the walk writes
-the tile in flight afterwards.
+miss of the tile while the tile's prefetch fill is in flight.
+
+A verify read can also end before the prefetcher has walked its tile, after a
+miss of a tile ahead of the walk (in a full region, for example). Its index
+write is no use then. It is dropped when the tile's row is not yet in its row
+slot, and otherwise the ring reads the entry as empty until the walk reaches
+it and writes the tile in flight over it. The prefetcher therefore holds such
+marks itself, in four entries of tile and cause. It keeps the position of each
+plane's last walk write, and because a plane is walked in raster order, a
+verify mark of a tile after that position, in a row not below the tail row, is
+taken in as soon as the verify unit offers it. When the walk writes a held
+tile, the entry leaves and the mark goes into the read stage with the fill, so
+the fill end writes the tile faulted as above. A held tile whose header was
+not found is written faulted by the walk itself. Entries of rows that fall
+below the tail row leave, because the walk never writes those rows again, and
+a job start clears them all. A mark that finds all four entries in use is
+dropped, and the next read of its tile after the walk decodes the record again
+and starts another verify read. Reads of a held tile before the walk reaches
+it are misses as before.
+
+For example, take a luma region that has filled up with the walk at tile 3/5.
+The codec reads tile 4/2, which misses, and the verify read of its record ends
+while row 4 has no row slot. The mark is dropped at the index write port but
+held by the prefetcher. Once rows retire and the walk writes tile 4/2 in
+flight, its fill carries the mark, and every later read of the tile is
+concealed with the mark's cause.
 
 Each plane has its own window and its own ring region. A window advances
 when the codec reads a row at or below the window's first row plus the job's

@@ -372,8 +372,10 @@ later, and the model follows that fix.
        A match sets a flag that the fill end carries, and the fill end then
        writes the tile faulted with the mark's cause. The checker's
        ``mark_kept_by_fill_end`` asserts that no fill end writes a marked
-       tile present within the job. A mark of a tile that the prefetcher has
-       not walked yet is still lost (README known issues).
+       tile present within the job. A verify mark of a tile that the
+       prefetcher had not walked yet was still lost. The prefetcher now holds
+       such a mark until the walk writes the tile and then sends it with the
+       fill (``mark_held_by_walk``).
      - Fetch bench ``flight_model_k*`` and ``flight_real_k*``, where the
        fill's last beat is taken from 5 cycles before the verify mark to 36
        cycles after it, and ``flight_stage_d*`` and ``ring_flight_stage_d*``
@@ -383,7 +385,10 @@ later, and the model follows that fix.
        forward into the event that the tracker loads, the read stage's
        compare and the read stage's forward into its request, fail only the
        cases meant for that step. ``make model`` (lookup pipeline), and
-       the top-level ``verify_fill``
+       the top-level ``verify_fill``. The held marks are covered by the
+       fetch bench's ``ahead_row_*`` and ``ahead_col_*``, which failed before
+       that change, and a planted copy that loses the held mark fails both
+       (ring model) on ``mark_kept_by_fill_end``
    * - F5
      - If only the ring's own registered copy of the write were compared, a
        lookup that reads the index in the cycle before the write would be

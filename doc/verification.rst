@@ -245,13 +245,14 @@ at once. The run also fails when a test fails, when a run leaves no data file
 file with procedural code has no data at all.
 
 The cover points of the test plan are ``cover property`` statements in
-``dv/tb/checkers``, except two that sit in bound checkers in ``rtl/check``:
-``c_write_fault_wait`` in the aperture's and ``c_corrected_backlog`` in the
-ring's. ``bdn_tb_cover`` is bound into ``bdn_fbc`` and ``bdn_tb_cover_write``
-into each write tracker, and both take their signals from inside the units by
-hierarchical reference. ``bdn_tb_cover_codec`` is bound into the compressor,
-in the top-level testbench and in the compressor bench, because the record
-sizes at the raw size come from the directed tiles of that bench.
+``dv/tb/checkers``, except three that sit in bound checkers in ``rtl/check``:
+``c_write_fault_wait`` in the aperture's, ``c_corrected_backlog`` in the
+ring's and ``c_mark_held_walk`` in the fetch engine's. ``bdn_tb_cover`` is
+bound into ``bdn_fbc`` and ``bdn_tb_cover_write`` into each write tracker,
+and both take their signals from inside the units by hierarchical reference.
+``bdn_tb_cover_codec`` is bound into the compressor, in the top-level
+testbench and in the compressor bench, because the record sizes at the raw
+size come from the directed tiles of that bench.
 ``bdn_tb_cover_fill_end`` counts an event of the testbench itself, the reads
 that it times against a fill's last beat. ``c_write_fault_wait`` is counted in
 the top-level testbench and in the aperture bench, and only the bench reaches
@@ -334,6 +335,8 @@ Cover point                  What it shows                                 Hit b
 ``c_corrected_backlog``      Corrected ring words 1,023 ahead of a drain   ``ecc_paced_reads``
                              of one per cycle, where a 10-bit backlog
                              drained that way would saturate
+``c_mark_held_walk``         A walk write of a tile whose verify mark      fetch bench (``ahead_row_*``,
+                             came before the walk reached it               ``ahead_col_*``)
 ===========================  ============================================  =================================
 
 Cases planned and not yet built
