@@ -146,6 +146,17 @@ Test                      What it checks
                           is held. Later reads after the fill's end must be
                           concealed at lookup with no second verify read, and
                           each tile logs one record
+``verify_ahead``          Corrupt tiles read as misses while their header row
+                          read is held, so that the miss and its verify read
+                          end before the prefetch walk reaches the tile. Reads
+                          after the walk has filled the tile must be concealed
+                          at lookup with no second verify read
+``miss_lines``            Single-tile misses back to back on distinct header
+                          lines far below the windows and on rows the luma
+                          window has left, with DRAM latency 200 to 250, the
+                          miss header responses of twelve misses arriving
+                          together at 8 bits and slow first fills holding
+                          every tracker at 10 bits
 ``apb_after_reset``       An APB write set up at the first, second and third
                           rising edge after reset, each in a reset of its own,
                           with a codec write and read at the same edge
@@ -196,7 +207,17 @@ the sector count that the prefix implies. The check takes a record read of
 that length as a verify read, allows one per request of the tile after the
 request, and adds it to the bounds of ``RECORD_READS`` and ``SECTORS_READ``.
 A case can set a lower limit per tile and job (``verify_limit``), which
-``verify_fill`` sets to one.
+``verify_fill`` and ``verify_ahead`` set to one.
+
+A request whose tile lies outside its window after its own window update is
+a miss. The check takes the first record read of the tile with the header's
+length after the request's AR as the miss's record read, and it allows the
+tile's header line to be read once in between, plus once for every other
+request of the same line that waits at the same time, because the fetch engine
+reads the line once per missed request. A header read that the next read of
+the line follows by a whole read timeout or more may have timed out and is not
+counted. Tiles that the case faults are left out. For each job the check also
+notes how many misses waited at once and on how many distinct header lines.
 Only a request of a tile that can be faulted is concealed at lookup, so the
 bound of ``TILES_FAULTED`` counts the requests of tiles with an invalid header,
 of rows and header lines whose header read fails, of tiles whose record the

@@ -100,7 +100,8 @@ def load_spec(entry):
                              tuple(entry["hit_latency"]) if entry.get("hit_latency") else None,
                              decode_faulted=decoded, verify=verify,
                              settle_expect=tuple(tuple(tile) for tile in entry.get("settle_expect", [])),
-                             verify_limit=entry.get("verify_limit", 0))
+                             verify_limit=entry.get("verify_limit", 0),
+                             read_timeout=entry.get("read_timeout"))
 
 
 def main(argv=None):

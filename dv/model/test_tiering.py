@@ -263,6 +263,41 @@ class CheckerTest(unittest.TestCase):
         trace.done()
         self.assertIn("miss header read", " ".join(trace.check()))
 
+    def test_miss_header_line_once(self):
+        def missed(line_reads, gap=10, read_timeout=None):
+            trace = clean_trace()
+            trace.request(0, 12, 3)
+            for _ in range(line_reads):
+                trace.lines.append(f"R {trace.cycle} {LUMA_HEADER + 128 * 12:010x} 0 3")
+                trace.cycle += gap
+            trace.record(0, 12, 3)
+            trace.done()
+            job_spec = spec()
+            job_spec.read_timeout = read_timeout
+            return " ".join(trace.check(job_spec))
+
+        self.assertEqual(missed(1), "")
+        self.assertIn("header line (plane 0 row 12 cols 0 to 7) was read 2 times", missed(2))
+        self.assertIn("3 times", missed(3, gap=300, read_timeout=1000))
+        self.assertEqual(missed(2, gap=1000, read_timeout=1000), "")
+
+    def test_miss_header_line_per_request(self):
+        # Two misses of one line may each read it, a third read is one too many
+        def missed(line_reads):
+            trace = clean_trace()
+            trace.request(0, 12, 1)
+            trace.request(0, 12, 2)
+            for _ in range(line_reads):
+                trace.lines.append(f"R {trace.cycle} {LUMA_HEADER + 128 * 12:010x} 0 3")
+                trace.cycle += 10
+            trace.record(0, 12, 1)
+            trace.record(0, 12, 2)
+            trace.done()
+            return " ".join(trace.check())
+
+        self.assertEqual(missed(2), "")
+        self.assertIn("with 1 other requests of the line waiting", missed(3))
+
     def test_region_overflow(self):
         trace = TraceBuilder()
         trace.fill_window(0, range(4))

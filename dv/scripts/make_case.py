@@ -517,6 +517,7 @@ def tiering_entry(job, index, folder, previous, out):
         "hit_latency": job.get("check_hit_latency"),
         "settle_expect": job.get("settle_expect", []),
         "verify_limit": job.get("verify_limit", 0),
+        "read_timeout": job.get("timeouts", [4000, 4000])[0],
     }
 
 

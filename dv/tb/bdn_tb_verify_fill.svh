@@ -54,6 +54,7 @@ class bdn_tb_verify_fill extends bdn_tb_extra;
 
   bdn_tb_verify_target targets       [ $];
   bit                  watching;
+  bit                  hold_records;
   int                  offset_index;
   int                  cause_expected[16];
 
@@ -62,6 +63,7 @@ class bdn_tb_verify_fill extends bdn_tb_extra;
                string test, longint seed, bdn_tb_case cfg);
     super.new(apb_vif, codec_vif, dram_vif, reset_vif, test, seed, cfg);
     watching = 1'b0;
+    hold_records = 1'b1;
     offset_index = 0;
     foreach (cause_expected[i]) cause_expected[i] = 0;
   endfunction
@@ -86,10 +88,10 @@ class bdn_tb_verify_fill extends bdn_tb_extra;
           target.record_reads++;
           if (target.miss == null) begin
             target.miss = txn;
-            txn.ready   = HOLD;
+            if (hold_records) txn.ready = HOLD;
           end else if (target.fill == null) begin
             target.fill = txn;
-            txn.ready   = HOLD;
+            if (hold_records) txn.ready = HOLD;
           end
           $display("[tb] verify fill: %s record read %0d (%0d beats) issued at cycle %0d",
                    target.name(), target.record_reads, txn.len + 1, txn.issued);
@@ -160,8 +162,8 @@ class bdn_tb_verify_fill extends bdn_tb_extra;
       error($sformatf("%s: %s, the tile's mark should conceal it at lookup", what, counts));
   endtask
 
-  task automatic run_target(bdn_tb_job_desc desc, bdn_tb_codec_job job, bdn_tb_verify_target target,
-                            int offset);
+  virtual task automatic run_target(bdn_tb_job_desc desc, bdn_tb_codec_job job,
+                                    bdn_tb_verify_target target, int offset);
     longint        start;
     longint        taken;
     longint        verified;
@@ -290,6 +292,15 @@ class bdn_tb_verify_fill extends bdn_tb_extra;
     end
   endfunction
 
+  virtual function void check_record_reads(bdn_tb_verify_target target, string what);
+    if (target.record_reads != 2)
+      error($sformatf(
+            "%s: %0d record reads of the header's length, the miss and the fill expected",
+            what,
+            target.record_reads
+            ));
+  endfunction
+
   task automatic run_verify_fill();
     bdn_tb_job_desc  desc;
     bdn_tb_codec_job job;
@@ -334,12 +345,7 @@ class bdn_tb_verify_fill extends bdn_tb_extra;
                 targets[i].verify_reads,
                 targets[i].verify_cycles
                 ));
-        if (targets[i].record_reads != 2)
-          error($sformatf(
-                "%s: %0d record reads of the header's length, the miss and the fill expected",
-                what,
-                targets[i].record_reads
-                ));
+        check_record_reads(targets[i], what);
       end
     end
     for (int cause = 2; cause <= 3; cause++)

@@ -101,6 +101,7 @@ class JobSpec:
     verify: dict = field(default_factory=dict)
     settle_expect: tuple = ()
     verify_limit: int = 0
+    read_timeout: int = None
     model: tiering.JobTiering = None
     start: int = 0
     end: int = 0
@@ -305,6 +306,8 @@ class Checker:
             if tile not in spec.faulted and header_cycles.get(tile, first) >= first:
                 self.error(f"{name}: record of tile {tile} read at cycle {first} before any read of its header")
 
+        self.check_miss_lines(spec, model, requests, reads, by_tile)
+
         # A verify read has the length that the prefix implies and follows
         # a request of its tile
         fills = []
@@ -396,6 +399,71 @@ class Checker:
             f"rows retired, {len(rows_read)} header rows read of {len(model.residency)} entered, "
             f"{len(fills)} fills, {misses} record reads beyond the fills, {spec.settle_checks} pauses long "
             "enough to check the fill")
+
+    def check_miss_lines(self, spec, model, requests, reads, by_tile):
+        """A request outside its window misses, and it reads its tile's miss
+        header line at most once between its AR and the tile's record read,
+        unless that header read failed or timed out."""
+        name = f"job {spec.index}"
+        line_reads = {}
+        for access in reads:
+            if access.kind == "header_line":
+                line_reads.setdefault((access.plane, access.row, access.col), []).append(access.cycle)
+        for cycles in line_reads.values():
+            cycles.sort()
+
+        # Every request runs from its AR to the first record read of its
+        # tile with the header's length that follows it, if there is one
+        spans = []
+        for (tile, cycle), step in zip(requests, model.steps):
+            count = spec.sectors.get(tile)
+            record = None
+            if count is not None:
+                record = min((a.cycle for a in by_tile.get(tile, []) if a.cycle > cycle and a.beats() == 2 * count),
+                             default=None)
+            line = (tile[0], tile[1], tile[2] - tile[2] % 8)
+            spans.append((tile, line, cycle, record, not step.inside and tile not in spec.faulted
+                          and count is not None))
+        misses = [span for span in spans if span[4]]
+
+        for index, (tile, line, start, record, missed) in enumerate(spans):
+            if not missed or record is None:
+                continue
+            within = [c for c in line_reads.get(line, []) if start < c < record]
+            # A header read that the next one follows by a whole read timeout
+            # may have timed out, so it does not count
+            if spec.read_timeout:
+                counted = [c for c, later in zip(within, within[1:] + [None])
+                           if later is None or later - c < spec.read_timeout]
+            else:
+                counted = within
+            # Other requests of the same line that wait at the same time may
+            # each read the line once
+            others = sum(1 for k, (_, other_line, other_start, other_record, _) in enumerate(spans)
+                         if k != index and other_line == line and other_start < record
+                         and (start < other_start if other_record is None else other_record > start))
+            if len(counted) > 1 + others:
+                self.error(f"{name}: tile {tile} missed at cycle {start} and its miss header line (plane "
+                           f"{line[0]} row {line[1]} cols {line[2]} to {line[2] + 7}) was read {len(within)} times "
+                           f"(cycles {', '.join(str(c) for c in within)}) before its record read at cycle "
+                           f"{record}, with {others} other requests of the line waiting, so once per request "
+                           "at most")
+
+        # How many misses were waiting at once, and on how many header lines
+        waiting = [(start, record, line) for _, line, start, record, _ in misses if record is not None]
+        if not waiting:
+            return
+        peak, peak_cycle, peak_lines = 0, None, 0
+        for start, _, _ in waiting:
+            open_spans = [span for span in waiting if span[0] <= start < span[1]]
+            if len(open_spans) > peak:
+                peak, peak_cycle = len(open_spans), start
+                peak_lines = len({span[2] for span in open_spans})
+        missed_lines = {line for _, line, _, _, _ in misses}
+        total = sum(len(line_reads.get(line, [])) for line in missed_lines)
+        self.notes.append(f"{name}: {len(misses)} requests outside the windows, up to {peak} misses waiting at "
+                          f"once (cycle {peak_cycle}) on {peak_lines} distinct header lines, {total} miss header "
+                          f"reads of their {len(missed_lines)} lines")
 
     def check_settle(self, spec, model, requests, by_tile, header_reads):
         """After a codec pause long enough, every tile of the window that
