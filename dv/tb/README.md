@@ -150,7 +150,7 @@ the aperture's checker in `rtl/check`.
 | `ecc_saturate` | One bit flipped in every ring word (`bdn_tb_ring_sweep`) once the whole reference is in the ring, then every tile read once with isolated reads in the first job, and twice at full rate on five-sector records in the second | Every read a ring hit, `ECC_CORRECTED` equal to the words of the loaded records (twice the header's sector count per tile request) |
 | `verify_fill` | Three tiles per job with a header sector swap or a prefix length fault. The header row read of each tile's row is held so that the codec's read of the tile misses, the miss's record read is held until the tile's prefetch fill has been issued, and the fill is held until the verify read has ended and the fault is logged. The tile is then read with the fill still held, 12 to 96 cycles after the fill's last beat and twice more 600 cycles apart, then the whole frame is read, at 8 bits with concealment and at 10 bits with SLVERR | The first read a miss, one record per tile with the interrupt, `FAULT_COUNT` per cause, the two late reads concealed at lookup (`TILES_FAULTED`), one verify read and two record reads (miss and fill) per tile and job, and `verify_limit` 1 in the trace check |
 | `verify_ahead` | Three tiles per job with a header sector swap or a prefix length fault. The header row read of each tile's row is held, so the codec's read of the tile misses and the prefetch walk stops ahead of it. The miss and its verify read end and the fault is logged before the header row is released, and the tile is read 40 to 600 cycles after the walk's fill of it has ended and once more 600 cycles later, then the whole frame is read, at 8 bits with concealment and at 10 bits with SLVERR | The first read a miss, no record read of the tile before the release, one record per tile with the interrupt, `FAULT_COUNT` per cause, both later reads concealed at lookup (`TILES_FAULTED`), one verify read and one or two record reads (miss and fill) per tile and job, and `verify_limit` 1 in the trace check |
-| `miss_lines` | Single-tile reads back to back on distinct header lines far below both windows of a 512x256 frame, in groups of three luma and three chroma misses, each group closed by a hit in row 0 of both windows so that no window skips, then four reads that move the luma window to row 47 and one single-tile read of every row it has left. DRAM latency is 200 to 250 cycles. The 8-bit job starts the reads once the prefetcher is idle and answers the miss header reads of every twelve misses in reverse order within a few cycles. The 10-bit job starts them at once while its first 48 fills, answered after 1,800 cycles, hold every tracker | Tiering check with the miss header line rule. The check prints how many misses waited at once and on how many distinct header lines, 15 or 16 at 8 bits and 12 to 14 at 10 bits at seeds 1 and 2 |
+| `miss_lines` | Single-tile reads back to back on distinct header lines far below both windows of a 512x256 frame, in groups of three luma and three chroma misses, each group closed by a hit in row 0 of both windows so that no window skips, then four reads that move the luma window to row 47 and one single-tile read of every row it has left. DRAM latency is 200 to 250 cycles. The 8-bit job starts the reads once the prefetcher is idle and answers the miss header reads of every twelve misses so that their lines arrive together. The 10-bit job starts them at once while its first 48 fills, answered after 1,800 cycles, hold every tracker | Tiering check with the miss header line rule. The check prints how many misses waited at once and on how many distinct header lines, 15 or 16 at 8 bits and 12 to 14 at 10 bits at seeds 1 and 2 |
 | `ecc_paced_reads` | One bit flipped in every ring word once the whole 8-bit reference is in the ring, then every tile read once as single-tile reads, one every eight cycles. Both decompressors keep up at close to 16 samples per clock, so the five-sector records load 1.25 corrected words per cycle | Every read a ring hit, `ECC_CORRECTED` equal to the words of the loaded records. The ring checker's `c_corrected_backlog` shows that the corrected words got 1,023 ahead of a drain of one per cycle |
 | `perf_p010` | 1920x1088 P010 frame written at full rate, then read back at full rate | At least 3.8 samples per clock compressing and 7.2 decompressing |
 | `campaign_ci` | 300 injected faults over 8 jobs (see Fault campaign) | Every fault record, the read data of every reference tile, the target images, `FAULT_COUNT`, `STALE_COUNT` |
