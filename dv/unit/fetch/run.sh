@@ -36,6 +36,20 @@ verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   dv/unit/fetch/bdn_fetch_tb.sv \
   >"$build/build.log" 2>&1 || { tail -40 "$build/build.log"; exit 3; }
 
+verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  -j "$(nproc)" -Mdir "$build/obj_lines" -o bdn_miss_lines_tb ${VERILATOR_COVERAGE_FLAGS:-} \
+  --top-module bdn_miss_lines_tb \
+  rtl/bdn_pkg.sv \
+  rtl/units/bdn_fetch_pkg.sv \
+  rtl/lib/bdn_fifo.sv \
+  rtl/lib/bdn_skid.sv \
+  rtl/lib/bdn_ram_1r1w.sv \
+  rtl/units/bdn_fetch_tracker.sv \
+  rtl/units/bdn_fetch_miss.sv \
+  rtl/units/bdn_header_cache.sv \
+  dv/unit/fetch/bdn_miss_lines_tb.sv \
+  >"$build/build_lines.log" 2>&1 || { tail -40 "$build/build_lines.log"; exit 3; }
+
 sim=$build/obj/bdn_fetch_tb
 failed=0
 
@@ -44,13 +58,20 @@ run() {
   shift
   if "$sim" "$@" ${VERILATOR_COVERAGE_FLAGS:+"+verilator+coverage+file+$build/$name.coverage.dat"} \
     >"$build/$name.log" 2>&1 && grep -q '^PASS' "$build/$name.log"; then
-    echo "pass  $name: $(grep -E '^(dispatches|abort|verify|pause)' "$build/$name.log" | tr '\n' ' ')"
+    echo "pass  $name: $(grep -E '^(dispatches|abort|verify|pause|lines)' "$build/$name.log" | tr '\n' ' ')"
   else
     echo "FAIL  $name (see $build/$name.log)"
     failed=1
     [[ -z ${STOP_ON_FAIL:-} ]] || exit 1
   fi
 }
+
+# Misses on distinct header lines. Twelve line beats arrive back to back
+# while fresh misses take the header lookup port ahead of their entries.
+fetch_sim=$sim
+sim=$build/obj_lines/bdn_miss_lines_tb
+run miss_lines
+sim=$fetch_sim
 
 # Codec faster than DRAM, mostly misses
 run busy_s1 +seed=1 +rate=60
