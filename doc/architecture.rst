@@ -216,6 +216,32 @@ and it reads the record once more through the miss buffer, after a one-beat
 miss header read when the header is not cached. A faulted tile and its verify
 read are outside these rules.
 
+The miss header read fetches the tile's 16-byte header line. A miss entry
+whose lookup does not find the header joins a read of the same line that
+another entry has already asked for, and reads the line itself only when no
+such read exists. When the line's beat leaves the tracker, every entry that
+waits on it takes its own header straight from the beat and checks it as the
+header cache would, so no entry looks the line up again and none depends on
+the header manager's four-line miss header buffer, which is still replaced in
+turn. A lookup that is still in flight when the beat arrives takes the beat
+as well, and no miss lookup goes out in the cycle the beat is written, because
+it would miss the line. A miss entry therefore reads its header line at most
+once per tile it holds, and a line is never read while another read of it for
+the miss buffer is out. As seen at the ports:
+
+For each codec read that misses, the block reads that tile's miss header line
+from DRAM at most once between the codec read's address handshake and the
+tile's record read, unless that header read fails or times out.
+
+A failed or timed-out line read fails every tile that waits on it, so those
+tiles have no record read. The rule has one exception. A tile whose request
+reaches the miss buffer only after its line has been read for another tile and
+pushed out of the miss header buffer by four newer lines reads the line again.
+If that earlier read came after the tile's own address handshake, the window
+holds two reads of the line (one more for each such earlier read). This needs
+the tile to wait for room in the dispatch queue or for a free miss entry for
+longer than a DRAM read takes.
+
 Decompressor
 ------------
 

@@ -272,15 +272,15 @@ The tiles of one read wait in parallel. The miss buffer holds 16 tiles, so a
 read with more than 16 missed tiles (an 8-bit read of up to 32 tiles in rows
 the windows have left) takes them in two rounds and can wait up to 12T.
 
-These times can be exceeded in two ways. A fill that loses free trackers to
-miss and verify reads waits longer. Those reads belong to the other
-outstanding tiles (at most 31) and to verify reads that earlier tiles have
-asked for. A missed tile whose header line has been pushed out of the
-four-line miss header buffer before its lookup reads the line again, which
-adds up to 3T each time. The block also does not bound the time DRAM takes
-to accept a read address (the timeout starts at the handshake) or the cycles
-in which RREADY is low. Both add to every time above, as does the decode and
-return of the tiles at one beat a cycle at most.
+A fill that loses free trackers to miss and verify reads waits longer than
+these times. Those reads belong to the other outstanding tiles (at most 31)
+and to verify reads that earlier tiles have asked for. A missed tile whose
+header line is already being read for another tile waits for that read instead
+of reading the line again, and takes its header from that read's beat. The
+block also does not bound the time DRAM takes to accept a read address (the
+timeout starts at the handshake) or the cycles in which RREADY is low. Both
+add to every time above, as does the decode and return of the tiles at one
+beat a cycle at most.
 
 During an abort, reads are still taken only when there is room. A new read is
 answered with SLVERR, but it waits behind the queued reads. Those are

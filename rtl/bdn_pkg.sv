@@ -364,6 +364,39 @@ package bdn_pkg;
     return ^(header & 16'h7fff);
   endfunction
 
+  // Header checks of the tile format, in the order the model applies them.
+  // The header cache keeps its own copy of these rules.
+  typedef struct packed {
+    logic         faulted;
+    fault_cause_e cause;
+  } header_check_t;
+
+  function automatic header_check_t header_check(input tile_header_t header,
+                                                 input logic [TAG_W-1:0] tag, input logic depth10);
+    header_check_t result;
+    logic [SECTORS_W-1:0] raw_sectors;
+    logic sectors_ok;
+    raw_sectors = depth10 ? SECTORS_W'(6) : SECTORS_W'(5);
+    unique case (header.mode)
+      MODE_COMPRESSED: sectors_ok = (header.sectors != '0) && (header.sectors <= raw_sectors);
+      MODE_RAW: sectors_ok = (header.sectors == raw_sectors);
+      MODE_CONSTANT: sectors_ok = (header.sectors == SECTORS_W'(1));
+      default: sectors_ok = 1'b0;
+    endcase
+    if ((^header) || (header.reserved != '0)) begin
+      result = '{faulted: 1'b1, cause: CAUSE_HEADER};
+    end else if (header.mode == MODE_INVALID) begin
+      result = '{faulted: 1'b1, cause: CAUSE_HEADER};
+    end else if (header.tag != tag) begin
+      result = '{faulted: 1'b1, cause: CAUSE_HEADER_TAG};
+    end else if (!sectors_ok) begin
+      result = '{faulted: 1'b1, cause: CAUSE_HEADER};
+    end else begin
+      result = '{faulted: 1'b0, cause: CAUSE_NONE};
+    end
+    return result;
+  endfunction
+
   // Sector count of a record of the given mode and bit length
   function automatic logic [SECTORS_W-1:0] record_sectors(input logic [10:0] bits);
     return SECTORS_W'((bits + 11'd255) >> 8);

@@ -63,9 +63,17 @@ module bdn_fetch_check
     input logic                 tracker_take,
 
     // Miss buffer internals
-    input logic [             2:0]             miss_release_valid,
-    input logic [             2:0][MISS_W-1:0] miss_release_entry,
-    input logic [MISS_ENTRIES-1:0][REFS_W-1:0] miss_refs,
+    input logic       [             2:0]             miss_release_valid,
+    input logic       [             2:0][MISS_W-1:0] miss_release_entry,
+    input logic       [MISS_ENTRIES-1:0][REFS_W-1:0] miss_refs,
+    input logic                                      miss_allocate,
+    input logic       [      MISS_W-1:0]             miss_alloc_entry,
+    input logic                                      miss_read_fire,
+    input read_kind_e                                miss_read_kind,
+    input logic       [      MISS_W-1:0]             miss_line_entry,
+    input tile_pos_t                                 miss_line_pos,
+    input read_kind_e                                tracker_event_kind,
+    input logic       [      MISS_W-1:0]             tracker_event_entry,
 
     // Fill ends and the index write register
     input logic               fill_end,
@@ -352,6 +360,50 @@ module bdn_fetch_check
     assert property (REFS_W'(releases) <= miss_refs[e]);
   end
 
+  // A miss entry reads its header line at most once per allocation, and a
+  // line is never read for one entry while another entry's read of it is out
+  logic [MISS_ENTRIES-1:0] line_read_q;
+  logic [MISS_ENTRIES-1:0] line_out_q;
+  logic line_end;
+  logic miss_line_read;
+
+  assign miss_line_read = miss_read_fire && miss_read_kind == READ_MISS_HEADER;
+  assign line_end = tracker_event_fire && tracker_event_last
+      && tracker_event_kind == READ_MISS_HEADER;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_read_q <= '0;
+      line_out_q  <= '0;
+    end else if (job_start) begin
+      line_read_q <= '0;
+      line_out_q  <= '0;
+    end else begin
+      if (miss_allocate) line_read_q[miss_alloc_entry] <= 1'b0;
+      if (line_end) line_out_q[tracker_event_entry] <= 1'b0;
+      if (miss_line_read) begin
+        line_read_q[miss_line_entry] <= 1'b1;
+        line_out_q[miss_line_entry]  <= 1'b1;
+      end
+    end
+  end
+
+  miss_line_once :
+  assert property (miss_line_read |-> !line_read_q[miss_line_entry]);
+
+  tile_pos_t line_pos_q[MISS_ENTRIES];
+
+  always_ff @(posedge clk) begin
+    if (miss_line_read) line_pos_q[miss_line_entry] <= miss_line_pos;
+  end
+
+  for (genvar e = 0; e < MISS_ENTRIES; e++) begin : g_miss_line
+    miss_line_single :
+    assert property (miss_line_read && line_out_q[e] |->
+        {line_pos_q[e].plane, line_pos_q[e].row, line_pos_q[e].col[5:3]}
+        != {miss_line_pos.plane, miss_line_pos.row, miss_line_pos.col[5:3]});
+  end
+
   // Dispatch order follows request order
   tile_pos_t order_q[$];
 
@@ -506,92 +558,100 @@ module bdn_fetch_check
 endmodule
 
 bind bdn_fetch bdn_fetch_check u_fetch_check (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .job_start           (job_start),
-    .job_abort           (job_abort),
-    .m_axi_arvalid       (m_axi_arvalid),
-    .m_axi_arready       (m_axi_arready),
-    .m_axi_arid          (m_axi_arid),
-    .m_axi_araddr        (m_axi_araddr),
-    .m_axi_arlen         (m_axi_arlen),
-    .m_axi_rvalid        (m_axi_rvalid),
-    .m_axi_rready        (m_axi_rready),
-    .apt_fch_valid       (apt_fch_valid),
-    .apt_fch_pos         (apt_fch_pos),
-    .fch_apt_ready       (fch_apt_ready),
-    .fch_apt_route_valid (fch_apt_route_valid),
-    .fch_dcp_valid       (fch_dcp_valid),
-    .fch_dcp_dispatch    (fch_dcp_dispatch),
-    .dcp_fch_ready       (dcp_fch_ready),
-    .dcp_fch_mark_valid  (dcp_fch_mark_valid),
-    .fch_rng_fill_valid  (fch_rng_fill_valid),
-    .fch_rng_fill_word   (fch_rng_fill_word),
-    .rng_fch_fill_ready  (rng_fch_fill_ready),
+    .clk(clk),
+    .rst_n(rst_n),
+    .job_start(job_start),
+    .job_abort(job_abort),
+    .m_axi_arvalid(m_axi_arvalid),
+    .m_axi_arready(m_axi_arready),
+    .m_axi_arid(m_axi_arid),
+    .m_axi_araddr(m_axi_araddr),
+    .m_axi_arlen(m_axi_arlen),
+    .m_axi_rvalid(m_axi_rvalid),
+    .m_axi_rready(m_axi_rready),
+    .apt_fch_valid(apt_fch_valid),
+    .apt_fch_pos(apt_fch_pos),
+    .fch_apt_ready(fch_apt_ready),
+    .fch_apt_route_valid(fch_apt_route_valid),
+    .fch_dcp_valid(fch_dcp_valid),
+    .fch_dcp_dispatch(fch_dcp_dispatch),
+    .dcp_fch_ready(dcp_fch_ready),
+    .dcp_fch_mark_valid(dcp_fch_mark_valid),
+    .fch_rng_fill_valid(fch_rng_fill_valid),
+    .fch_rng_fill_word(fch_rng_fill_word),
+    .rng_fch_fill_ready(rng_fch_fill_ready),
     .rng_fch_fill_written(rng_fch_fill_written),
-    .fch_rng_load_valid  (fch_rng_load_valid),
+    .fch_rng_load_valid(fch_rng_load_valid),
     .fch_rng_load_request(fch_rng_load_request),
-    .rng_fch_load_ready  (rng_fch_load_ready),
-    .fch_rng_free_valid  (fch_rng_free_valid),
-    .rng_fch_free_ready  (rng_fch_free_ready),
-    .fch_job_fault_valid (fch_job_fault_valid),
-    .fch_job_fault       (fch_job_fault),
-    .job_fch_fault_ready (job_fch_fault_ready),
-    .fch_job_idle        (fch_job_idle),
+    .rng_fch_load_ready(rng_fch_load_ready),
+    .fch_rng_free_valid(fch_rng_free_valid),
+    .rng_fch_free_ready(rng_fch_free_ready),
+    .fch_job_fault_valid(fch_job_fault_valid),
+    .fch_job_fault(fch_job_fault),
+    .job_fch_fault_ready(job_fch_fault_ready),
+    .fch_job_idle(fch_job_idle),
     .tracker_request_fire(u_tracker.request_fire),
-    .tracker_allocated   (u_tracker.free_tracker),
-    .tracker_busy        (u_tracker.busy_q),
-    .tracker_quarantine  (u_tracker.quarantine_q),
-    .tracker_beat_end    (u_tracker.r_take && u_tracker.r_last),
-    .tracker_beat_id     (u_tracker.r_tracker),
-    .tracker_timeout_end (u_tracker.timeout_end),
-    .tracker_timeout_id  (u_tracker.timeout_tracker),
-    .m_axi_rid           (m_axi_rid),
-    .m_axi_rlast         (m_axi_rlast),
-    .read_timeout        (job_desc.read_timeout),
-    .tracker_issued      (u_tracker.issued_q),
-    .tracker_expired     (u_tracker.expired_q),
-    .tracker_event_load  (u_tracker.event_load),
+    .tracker_allocated(u_tracker.free_tracker),
+    .tracker_busy(u_tracker.busy_q),
+    .tracker_quarantine(u_tracker.quarantine_q),
+    .tracker_beat_end(u_tracker.r_take && u_tracker.r_last),
+    .tracker_beat_id(u_tracker.r_tracker),
+    .tracker_timeout_end(u_tracker.timeout_end),
+    .tracker_timeout_id(u_tracker.timeout_tracker),
+    .m_axi_rid(m_axi_rid),
+    .m_axi_rlast(m_axi_rlast),
+    .read_timeout(job_desc.read_timeout),
+    .tracker_issued(u_tracker.issued_q),
+    .tracker_expired(u_tracker.expired_q),
+    .tracker_event_load(u_tracker.event_load),
     .tracker_timeout_take(u_tracker.timeout_take),
-    .tracker_event_fire  (u_tracker.tracker_event_fire),
-    .tracker_event_last  (u_tracker.tracker_event.last),
-    .tracker_skid_pop    (u_tracker.r_valid && u_tracker.r_ready),
-    .tracker_take        (u_tracker.r_take),
-    .miss_release_valid  (u_miss.miss_release_valid),
-    .miss_release_entry  (u_miss.miss_release_entry),
-    .miss_refs           (u_miss.refs_q),
-    .fill_end            (fill_end),
-    .fill_end_pos        (tracker_event.pos),
-    .fill_end_carried    (tracker_event.has_data),
-    .fill_end_valid      (fill_end_valid_q),
-    .fill_end_tail       (fill_end_tail_q),
-    .fill_end_head       (fill_end_head_q),
-    .fill_end_leave      (fill_end_ready),
-    .fill_written_count  (fill_written_q),
-    .index_wr_valid      (fch_rng_index_wr_valid),
-    .index_wr_pos        (fch_rng_index_wr_pos),
-    .index_wr_state      (fch_rng_index_wr_entry.state),
-    .index_wr_walk       (fch_rng_index_wr_walk),
-    .index_wr_fill       (index_write_fill_q),
-    .mark_taken          (mark_pop != '0),
-    .mark_pos            (mark_pos),
-    .verify_mark_taken   (verify_mark_valid && verify_mark_ready),
-    .verify_mark_pos     (verify_mark_pos),
-    .mark_count          (mark_count),
-    .prefetch_push       (u_prefetch.item_push),
-    .prefetch_count      (u_prefetch.item_count),
-    .queue_count         (queue_count),
-    .marker_valid        ({u_dispatch.active_q[1].valid, u_dispatch.active_q[0].valid}),
-    .marker_ahead        ({u_dispatch.active_q[1].ahead, u_dispatch.active_q[0].ahead}),
-    .marker_stage        (u_dispatch.stage_q),
-    .marker_loads        (u_dispatch.loads_q),
-    .owed_count          (u_dispatch.owed_count),
+    .tracker_event_fire(u_tracker.tracker_event_fire),
+    .tracker_event_last(u_tracker.tracker_event.last),
+    .tracker_skid_pop(u_tracker.r_valid && u_tracker.r_ready),
+    .tracker_take(u_tracker.r_take),
+    .miss_release_valid(u_miss.miss_release_valid),
+    .miss_release_entry(u_miss.miss_release_entry),
+    .miss_refs(u_miss.refs_q),
+    .miss_allocate(u_miss.allocate),
+    .miss_alloc_entry(u_miss.alloc_entry),
+    .miss_read_fire(miss_tracker_valid && tracker_miss_ready),
+    .miss_read_kind(miss_tracker_request.kind),
+    .miss_line_entry(miss_tracker_request.entry),
+    .miss_line_pos(miss_tracker_request.pos),
+    .tracker_event_kind(tracker_event.kind),
+    .tracker_event_entry(tracker_event.entry),
+    .fill_end(fill_end),
+    .fill_end_pos(tracker_event.pos),
+    .fill_end_carried(tracker_event.has_data),
+    .fill_end_valid(fill_end_valid_q),
+    .fill_end_tail(fill_end_tail_q),
+    .fill_end_head(fill_end_head_q),
+    .fill_end_leave(fill_end_ready),
+    .fill_written_count(fill_written_q),
+    .index_wr_valid(fch_rng_index_wr_valid),
+    .index_wr_pos(fch_rng_index_wr_pos),
+    .index_wr_state(fch_rng_index_wr_entry.state),
+    .index_wr_walk(fch_rng_index_wr_walk),
+    .index_wr_fill(index_write_fill_q),
+    .mark_taken(mark_pop != '0),
+    .mark_pos(mark_pos),
+    .verify_mark_taken(verify_mark_valid && verify_mark_ready),
+    .verify_mark_pos(verify_mark_pos),
+    .mark_count(mark_count),
+    .prefetch_push(u_prefetch.item_push),
+    .prefetch_count(u_prefetch.item_count),
+    .queue_count(queue_count),
+    .marker_valid({u_dispatch.active_q[1].valid, u_dispatch.active_q[0].valid}),
+    .marker_ahead({u_dispatch.active_q[1].ahead, u_dispatch.active_q[0].ahead}),
+    .marker_stage(u_dispatch.stage_q),
+    .marker_loads(u_dispatch.loads_q),
+    .owed_count(u_dispatch.owed_count),
     .rng_fch_window_first(rng_fch_window_first),
-    .window_rows         (job_desc.window_rows),
-    .walk_fire           (u_prefetch.walk_fire),
-    .walk_plane          (u_prefetch.prefetch_lookup_pos.plane),
-    .walk_row            (u_prefetch.prefetch_lookup_pos.row),
-    .header_fire         (u_prefetch.header_request && u_prefetch.tracker_prefetch_ready),
-    .header_plane        (u_prefetch.header_plane),
-    .header_row          (u_prefetch.header_next_q[u_prefetch.header_plane])
+    .window_rows(job_desc.window_rows),
+    .walk_fire(u_prefetch.walk_fire),
+    .walk_plane(u_prefetch.prefetch_lookup_pos.plane),
+    .walk_row(u_prefetch.prefetch_lookup_pos.row),
+    .header_fire(u_prefetch.header_request && u_prefetch.tracker_prefetch_ready),
+    .header_plane(u_prefetch.header_plane),
+    .header_row(u_prefetch.header_next_q[u_prefetch.header_plane])
 );

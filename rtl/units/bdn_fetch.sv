@@ -384,6 +384,7 @@ module bdn_fetch
   bdn_fetch_miss u_miss (
       .clk                 (clk),
       .rst_n               (rst_n),
+      .job_desc            (job_desc),
       .job_start           (job_start),
       .job_abort           (job_abort),
       .miss_request_valid  (miss_request_valid),

@@ -1,17 +1,24 @@
 // Miss buffer. Sixteen entries each take a missed tile through its header
-// lookup, a header beat read when the header is not cached, and the record
+// lookup, a header line read when the header is not cached, and the record
 // read, and then hold the record for every request that shares the tile.
-// A reference count frees the entry, and a released entry keeps its record
-// until it is reused, so a later read of the same tile still finds it.
+// An entry whose line is already being read for another entry waits for that
+// read, and every waiting entry takes its header straight from the line's
+// beat, so each miss reads its line at most once. A reference count frees
+// the entry, and a released entry keeps its record until it is reused, so a
+// later read of the same tile still finds it.
 
 module bdn_fetch_miss
   import bdn_pkg::*;
   import bdn_fetch_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
-    input logic job_start,
-    input logic job_abort,
+    input logic      clk,
+    input logic      rst_n,
+    // Only the reference tag and the depth are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input job_desc_t job_desc,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic      job_start,
+    input logic      job_abort,
 
     // Misses from the dispatch queue
     input  logic                                   miss_request_valid,
@@ -59,6 +66,16 @@ module bdn_fetch_miss
   localparam int unsigned STREAM_DEPTH = 4;
   localparam int unsigned STREAM_COUNT_W = $clog2(STREAM_DEPTH + 1);
   localparam int unsigned REQUEST_W = QUEUE_W + $bits(tile_pos_t);
+  localparam int unsigned HEADERS = 8;
+  localparam int unsigned HEADER_W = $bits(tile_header_t);
+  localparam int unsigned LINE_W = 1 + ROW_W + 3;
+
+  // One header line of eight tiles
+  typedef logic [LINE_W-1:0] line_t;
+
+  function automatic line_t line_of(input tile_pos_t pos);
+    return {pos.plane, pos.row, pos.col[5:3]};
+  endfunction
 
   typedef enum logic [2:0] {
     MISS_FREE        = 3'd0,
@@ -77,6 +94,7 @@ module bdn_fetch_miss
   tile_header_t [MISS_ENTRIES-1:0] header_q;
   fault_cause_e [MISS_ENTRIES-1:0] cause_q;
   logic [MISS_ENTRIES-1:0][REFS_W-1:0] refs_q;
+  logic [MISS_ENTRIES-1:0][MISS_W-1:0] owner_q;
 
   // Request queue
   logic request_valid;
@@ -98,16 +116,28 @@ module bdn_fetch_miss
   // Lookup scheduling
   logic lookup_found;
   logic [MISS_W-1:0] lookup_entry;
+  logic lookup_issue;
   logic [1:0] lookup_pipe_valid_q;
   logic [1:0][MISS_W-1:0] lookup_pipe_entry_q;
+  line_t [1:0] lookup_pipe_line_q;
+
+  // Line reads shared by entries
+  logic [MISS_ENTRIES-1:0] line_match;
+  logic line_shared;
+  logic [MISS_W-1:0] line_owner;
 
   // Read scheduling
   logic read_found;
   logic [MISS_W-1:0] read_entry;
   logic read_fire;
-  logic [1:0] header_done_valid_q;
-  logic [1:0][MISS_W-1:0] header_done_entry_q;
   logic data_event;
+
+  // Line beats
+  logic line_fire;
+  line_t line_arrived;
+  header_check_t [HEADERS-1:0] line_checks;
+  logic [1:0] line_in_lookup;
+  logic [MISS_ENTRIES-1:0] line_take;
 
   // Streams
   logic [DECOMPRESSORS-1:0] stream_valid;
@@ -204,16 +234,36 @@ module bdn_fetch_miss
     end
   end
 
-  assign miss_lookup_valid = lookup_found;
-  assign miss_lookup_pos   = pos_q[lookup_entry];
+  // No lookup goes out in the cycle a line beat is written, because it would
+  // not see the beat and would read the line again once the beat's entries
+  // have taken it.
+  assign lookup_issue = lookup_found && !line_fire;
+  assign miss_lookup_valid = lookup_issue;
+  assign miss_lookup_pos = pos_q[lookup_entry];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lookup_pipe_valid_q <= '0;
       lookup_pipe_entry_q <= '0;
+      lookup_pipe_line_q  <= '0;
     end else begin
-      lookup_pipe_valid_q <= {lookup_pipe_valid_q[0], lookup_found};
+      lookup_pipe_valid_q <= {lookup_pipe_valid_q[0], lookup_issue};
       lookup_pipe_entry_q <= {lookup_pipe_entry_q[0], lookup_entry};
+      lookup_pipe_line_q  <= {lookup_pipe_line_q[0], line_of(miss_lookup_pos)};
+    end
+  end
+
+  // A header that is not cached joins a read of its line already asked for
+  always_comb begin
+    line_shared = 1'b0;
+    line_owner  = '0;
+    for (int e = MISS_ENTRIES - 1; e >= 0; e--) begin
+      line_match[e] = (state_q[e] == MISS_HEADER_READ || state_q[e] == MISS_HEADER_WAIT)
+          && (line_of(pos_q[e]) == lookup_pipe_line_q[1]);
+      if (line_match[e]) begin
+        line_shared = 1'b1;
+        line_owner  = owner_q[e];
+      end
     end
   end
 
@@ -241,17 +291,27 @@ module bdn_fetch_miss
       };
   assign read_fire = read_found && tracker_miss_ready;
 
-  // The header beat counts as cached two cycles after it went out
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      header_done_valid_q <= '0;
-      header_done_entry_q <= '0;
-    end else begin
-      header_done_valid_q <= {
-        header_done_valid_q[0],
-        tracker_event_fire && tracker_event.last && tracker_event.kind == READ_MISS_HEADER
-      };
-      header_done_entry_q <= {header_done_entry_q[0], tracker_event.entry};
+  // Line beats. The beat serves the entries that wait on its read and the
+  // lookups still in flight for its line, which were issued before the beat
+  // was written.
+  assign line_fire = tracker_event_fire && tracker_event.last
+      && tracker_event.kind == READ_MISS_HEADER;
+  assign line_arrived = line_of(tracker_event.pos);
+
+  always_comb begin
+    for (int header = 0; header < HEADERS; header++) begin
+      line_checks[header] = header_check(tracker_event.data[HEADER_W*header+:HEADER_W],
+                                         job_desc.reference_tag, job_desc.depth10);
+    end
+    for (int stage = 0; stage < 2; stage++) begin
+      line_in_lookup[stage] = lookup_pipe_valid_q[stage]
+          && lookup_pipe_line_q[stage] == line_arrived;
+    end
+    for (int e = 0; e < MISS_ENTRIES; e++) begin
+      line_take[e] = line_fire && ((state_q[e] == MISS_HEADER_WAIT
+          && owner_q[e] == tracker_event.entry)
+          || (line_in_lookup[0] && lookup_pipe_entry_q[0] == MISS_W'(e))
+          || (line_in_lookup[1] && lookup_pipe_entry_q[1] == MISS_W'(e)));
     end
   end
 
@@ -266,6 +326,7 @@ module bdn_fetch_miss
       header_q  <= '0;
       cause_q   <= '{default: CAUSE_NONE};
       refs_q    <= '0;
+      owner_q   <= '0;
     end else if (job_start) begin
       state_q   <= '{default: MISS_FREE};
       pending_q <= '0;
@@ -290,29 +351,47 @@ module bdn_fetch_miss
           state_q[e] <= MISS_FREE;
         end
 
-        if (lookup_found && lookup_entry == MISS_W'(e)) pending_q[e] <= 1'b1;
+        if (lookup_issue && lookup_entry == MISS_W'(e)) pending_q[e] <= 1'b1;
 
+        // A lookup whose entry took the line beat meanwhile is dropped
         if (lookup_pipe_valid_q[1] && lookup_pipe_entry_q[1] == MISS_W'(e)) begin
           pending_q[e] <= 1'b0;
-          unique case (hdr_fch_lookup.status)
-            LOOKUP_VALID: begin
-              state_q[e]  <= MISS_DATA_READ;
-              header_q[e] <= hdr_fch_lookup.header;
-            end
-            LOOKUP_FAULTED: begin
-              state_q[e] <= MISS_FAILED;
-              cause_q[e] <= hdr_fch_lookup.cause;
-            end
-            default: state_q[e] <= MISS_HEADER_READ;
-          endcase
+          if (state_q[e] == MISS_LOOKUP) begin
+            unique case (hdr_fch_lookup.status)
+              LOOKUP_VALID: begin
+                state_q[e]  <= MISS_DATA_READ;
+                header_q[e] <= hdr_fch_lookup.header;
+              end
+              LOOKUP_FAULTED: begin
+                state_q[e] <= MISS_FAILED;
+                cause_q[e] <= hdr_fch_lookup.cause;
+              end
+              default: begin
+                state_q[e] <= line_shared ? MISS_HEADER_WAIT : MISS_HEADER_READ;
+                owner_q[e] <= line_shared ? line_owner : MISS_W'(e);
+              end
+            endcase
+          end
         end
 
         if (read_fire && read_entry == MISS_W'(e)) begin
           state_q[e] <= (state_q[e] == MISS_HEADER_READ) ? MISS_HEADER_WAIT : MISS_DATA_WAIT;
         end
 
-        if (header_done_valid_q[1] && header_done_entry_q[1] == MISS_W'(e)) begin
-          state_q[e] <= MISS_LOOKUP;
+        // Header straight from the line beat, checked as a lookup would
+        if (line_take[e]) begin
+          logic [2:0] index;
+          index = pos_q[e].col[2:0];
+          if (tracker_event.beat_error) begin
+            state_q[e] <= MISS_FAILED;
+            cause_q[e] <= tracker_event.cause;
+          end else if (line_checks[index].faulted) begin
+            state_q[e] <= MISS_FAILED;
+            cause_q[e] <= line_checks[index].cause;
+          end else begin
+            state_q[e]  <= MISS_DATA_READ;
+            header_q[e] <= tracker_event.data[HEADER_W*index+:HEADER_W];
+          end
         end
 
         if (data_event && tracker_event.last && tracker_event.entry == MISS_W'(e)) begin
@@ -320,11 +399,13 @@ module bdn_fetch_miss
           cause_q[e] <= tracker_event.cause;
         end
 
-        // An abort fails every entry that still needs a read or a lookup. Its
+        // An abort fails every entry that still needs a read or a lookup,
+        // and every entry that waits on another entry's line read. Its
         // requests are concealed with SLVERR by the dispatch queue, and reads
         // already issued are left to end.
         if (job_abort && ((state_q[e] == MISS_LOOKUP && !pending_q[e])
-            || state_q[e] == MISS_HEADER_READ || state_q[e] == MISS_DATA_READ)) begin
+            || state_q[e] == MISS_HEADER_READ || state_q[e] == MISS_DATA_READ
+            || (state_q[e] == MISS_HEADER_WAIT && owner_q[e] != MISS_W'(e)))) begin
           state_q[e] <= MISS_FAILED;
         end
       end
@@ -418,7 +499,7 @@ module bdn_fetch_miss
 
   always_comb begin
     miss_idle = (request_count == '0) && (stream_count == '0) && !word_valid_q
-        && (header_done_valid_q == '0) && (lookup_pipe_valid_q == '0);
+        && (lookup_pipe_valid_q == '0);
     for (int e = 0; e < MISS_ENTRIES; e++) begin
       if (state_q[e] != MISS_FREE && state_q[e] != MISS_READY && state_q[e] != MISS_FAILED) begin
         miss_idle = 1'b0;

@@ -141,6 +141,7 @@ module bdn_miss_lines_tb;
   bdn_fetch_miss u_miss (
       .clk                 (clk),
       .rst_n               (rst_n),
+      .job_desc            (job_desc),
       .job_start           (job_start),
       .job_abort           (1'b0),
       .miss_request_valid  (miss_request_valid),
@@ -218,6 +219,14 @@ module bdn_miss_lines_tb;
 
   function automatic tile_pos_t fresh_tile(int index);
     return '{plane: 1'b0, row: ROW_W'(200 + index / 8), col: COL_W'(8 * (index % 8) + 3)};
+  endfunction
+
+  function automatic tile_pos_t shared_tile(int line, int col);
+    return '{plane: 1'b1, row: ROW_W'(150 + line), col: COL_W'(16 + col)};
+  endfunction
+
+  function automatic tile_pos_t late_tile(int gap, int index);
+    return '{plane: 1'b1, row: ROW_W'(100 + gap), col: COL_W'(40 + index)};
   endfunction
 
   function automatic bit slow_line(logic [DRAM_ADDR_W-1:0] addr);
@@ -345,6 +354,9 @@ module bdn_miss_lines_tb;
         logic [DRAM_ADDR_W-1:0] offset;
         read = reads[sending];
         offset = read.addr - {job_desc.reference_header_base[0], 12'h000};
+        if (read.addr >= {job_desc.reference_header_base[1], 12'h000}) begin
+          offset = read.addr - {job_desc.reference_header_base[1], 12'h000};
+        end
         m_axi_rvalid <= 1'b1;
         m_axi_rid <= read.id;
         m_axi_rresp <= AXI_RESP_OKAY;
@@ -363,6 +375,23 @@ module bdn_miss_lines_tb;
           sent_beats++;
         end
       end
+    end
+  end
+
+  // How the line beats were taken: by entries waiting on another entry's
+  // read, and by lookups in flight at each stage
+  int follower_takes = 0;
+  int lookup_takes[2] = '{0, 0};
+
+  always @(posedge clk) begin
+    if (rst_n && u_miss.line_fire) begin
+      for (int e = 0; e < MISS_ENTRIES; e++) begin
+        if (u_miss.line_take[e] && u_miss.state_q[e] == u_miss.MISS_HEADER_WAIT
+            && u_miss.owner_q[e] != MISS_W'(e)) begin
+          follower_takes++;
+        end
+      end
+      for (int stage = 0; stage < 2; stage++) if (u_miss.line_in_lookup[stage]) lookup_takes[stage]++;
     end
   end
 
@@ -411,7 +440,8 @@ module bdn_miss_lines_tb;
     wait_done(0, FAST_TILES);
 
     while (rounds < ROUNDS && errors == 0) begin
-      longint start = cycle;
+      longint start;
+      start = cycle;
       while (cycle - last_ar < 60 && cycle - start < WATCHDOG) @(posedge clk);
       if (held_count() == 0) break;
       $display("round %0d: %0d held line reads let go", rounds, held_count());
@@ -427,6 +457,29 @@ module bdn_miss_lines_tb;
     hold_slow = 1'b0;
     release_held();
     wait_done(0, tiles.size());
+
+    // Eight tiles of one line back to back, on four lines
+    begin
+      int first;
+      first = tiles.size();
+      for (int col = 0; col < 8; col++) begin
+        for (int line = 0; line < 4; line++) push_queue.push_back(shared_tile(line, col));
+      end
+      while (tiles.size() < first + 32) @(posedge clk);
+      wait_done(first, first + 32);
+    end
+
+    // A second tile of a line whose read is out, looked up from a few cycles
+    // before the line's beat is written to a few cycles after
+    for (int gap = LATENCY - 4; gap < LATENCY + 14; gap++) begin
+      int first;
+      first = tiles.size();
+      push_queue.push_back(late_tile(gap, 0));
+      repeat (gap) @(posedge clk);
+      push_queue.push_back(late_tile(gap, 1));
+      while (tiles.size() < first + 2) @(posedge clk);
+      wait_done(first, first + 2);
+    end
     repeat (100) @(posedge clk);
 
     // Every tile stands alone on its line and is read once
@@ -440,6 +493,11 @@ module bdn_miss_lines_tb;
       end
       $display("lines: %0d tiles, %0d rounds, %0d lines read, at most %0d reads of one line",
                tiles.size(), rounds, line_reads.num(), most);
+      $display("line beats taken by %0d waiting entries and by %0d and %0d lookups in flight",
+               follower_takes, lookup_takes[0], lookup_takes[1]);
+      if (follower_takes == 0 || lookup_takes[0] == 0 || lookup_takes[1] == 0) begin
+        fail("a way of taking a line beat was never reached");
+      end
     end
     if (!miss_idle || !tracker_idle) fail("miss buffer or tracker not idle at the end");
     if (errors == 0) $display("PASS");
