@@ -63,9 +63,17 @@ module bdn_fetch_check
     input logic                 tracker_take,
 
     // Miss buffer internals
-    input logic [             2:0]             miss_release_valid,
-    input logic [             2:0][MISS_W-1:0] miss_release_entry,
-    input logic [MISS_ENTRIES-1:0][REFS_W-1:0] miss_refs,
+    input logic       [             2:0]             miss_release_valid,
+    input logic       [             2:0][MISS_W-1:0] miss_release_entry,
+    input logic       [MISS_ENTRIES-1:0][REFS_W-1:0] miss_refs,
+    input logic                                      miss_allocate,
+    input logic       [      MISS_W-1:0]             miss_alloc_entry,
+    input logic                                      miss_read_fire,
+    input read_kind_e                                miss_read_kind,
+    input logic       [      MISS_W-1:0]             miss_line_entry,
+    input tile_pos_t                                 miss_line_pos,
+    input read_kind_e                                tracker_event_kind,
+    input logic       [      MISS_W-1:0]             tracker_event_entry,
 
     // Fill ends and the index write register
     input logic               fill_end,
@@ -417,6 +425,50 @@ module bdn_fetch_check
     assert property (REFS_W'(releases) <= miss_refs[e]);
   end
 
+  // A miss entry reads its header line at most once per allocation, and a
+  // line is never read for one entry while another entry's read of it is out
+  logic [MISS_ENTRIES-1:0] line_read_q;
+  logic [MISS_ENTRIES-1:0] line_out_q;
+  logic line_end;
+  logic miss_line_read;
+
+  assign miss_line_read = miss_read_fire && miss_read_kind == READ_MISS_HEADER;
+  assign line_end = tracker_event_fire && tracker_event_last
+      && tracker_event_kind == READ_MISS_HEADER;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_read_q <= '0;
+      line_out_q  <= '0;
+    end else if (job_start) begin
+      line_read_q <= '0;
+      line_out_q  <= '0;
+    end else begin
+      if (miss_allocate) line_read_q[miss_alloc_entry] <= 1'b0;
+      if (line_end) line_out_q[tracker_event_entry] <= 1'b0;
+      if (miss_line_read) begin
+        line_read_q[miss_line_entry] <= 1'b1;
+        line_out_q[miss_line_entry]  <= 1'b1;
+      end
+    end
+  end
+
+  miss_line_once :
+  assert property (miss_line_read |-> !line_read_q[miss_line_entry]);
+
+  tile_pos_t line_pos_q[MISS_ENTRIES];
+
+  always_ff @(posedge clk) begin
+    if (miss_line_read) line_pos_q[miss_line_entry] <= miss_line_pos;
+  end
+
+  for (genvar e = 0; e < MISS_ENTRIES; e++) begin : g_miss_line
+    miss_line_single :
+    assert property (miss_line_read && line_out_q[e] |->
+        {line_pos_q[e].plane, line_pos_q[e].row, line_pos_q[e].col[5:3]}
+        != {miss_line_pos.plane, miss_line_pos.row, miss_line_pos.col[5:3]});
+  end
+
   // Dispatch order follows request order
   tile_pos_t order_q[$];
 
@@ -625,6 +677,14 @@ bind bdn_fetch bdn_fetch_check u_fetch_check (
     .miss_release_valid  (u_miss.miss_release_valid),
     .miss_release_entry  (u_miss.miss_release_entry),
     .miss_refs           (u_miss.refs_q),
+    .miss_allocate       (u_miss.allocate),
+    .miss_alloc_entry    (u_miss.alloc_entry),
+    .miss_read_fire      (miss_tracker_valid && tracker_miss_ready),
+    .miss_read_kind      (miss_tracker_request.kind),
+    .miss_line_entry     (miss_tracker_request.entry),
+    .miss_line_pos       (miss_tracker_request.pos),
+    .tracker_event_kind  (tracker_event.kind),
+    .tracker_event_entry (tracker_event.entry),
     .fill_end            (fill_end),
     .fill_end_pos        (tracker_event.pos),
     .fill_end_carried    (tracker_event.has_data),
