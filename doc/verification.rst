@@ -165,6 +165,7 @@ Test                      What it checks
                           eight cycles, which loads 1.25 corrected words per
                           cycle, with ``ECC_CORRECTED`` against the words loaded
 ``perf_p010``             A 1920x1088 P010 frame with DRAM latency 100 to 250
+``perf_nv12``             The same at 8 bits, read back in bursts of 32 tiles
 ``campaign_ci``           300 injected faults over full jobs (corrupt records and
                           headers, error, dropped and late responses, ring
                           double-bit errors), checked for tile, cause,

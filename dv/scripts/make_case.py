@@ -448,18 +448,24 @@ def directed_lines(job, index, folder, traffic, seed, previous):
 def read_steps_plan(job, width_tiles, limit):
     """Explicit read bursts from a job's read_steps. A step is ["rows",
     plane, first, last, wait] (whole rows in bursts of at most limit tiles,
-    wait cycles before the first), ["tile", plane, row, col, tiles, wait,
-    idle] (one burst, idle holding it until every earlier read has
-    returned) or ["pause", cycles] (added to the next burst's wait)."""
+    wait cycles before the first), ["raster", wait] (the same for the whole
+    frame in raster order), ["tile", plane, row, col, tiles, wait, idle] (one
+    burst, idle holding it until every earlier read has returned) or
+    ["pause", cycles] (added to the next burst's wait)."""
     bursts = []
     pause = 0
     for step in job.get("read_steps", []):
         kind = step[0]
         if kind == "pause":
             pause += step[1]
-        elif kind == "rows":
-            plane, first, last, wait = step[1:5]
-            for row in range(first, last + 1):
+        elif kind in ("rows", "raster"):
+            if kind == "rows":
+                plane, first, last, wait = step[1:5]
+                rows = [(plane, row) for row in range(first, last + 1)]
+            else:
+                wait = step[1]
+                rows = list(raster_rows(job.get("height", 64) // 4))
+            for plane, row in rows:
                 for col in range(0, width_tiles, limit):
                     bursts.append([plane, row, col, min(limit, width_tiles - col), wait + pause, 0])
                     wait = pause = 0

@@ -149,6 +149,7 @@ the aperture's checker in `rtl/check`.
 | `verify_fill` | Three tiles per job with a header sector swap or a prefix length fault. The header row read of each tile's row is held so that the codec's read of the tile misses, the miss's record read is held until the tile's prefetch fill has been issued, and the fill is held until the verify read has ended and the fault is logged. The tile is then read with the fill still held, 12 to 96 cycles after the fill's last beat and twice more 600 cycles apart, then the whole frame is read, at 8 bits with concealment and at 10 bits with SLVERR | The first read a miss, one record per tile with the interrupt, `FAULT_COUNT` per cause, the two late reads concealed at lookup (`TILES_FAULTED`), one verify read and two record reads (miss and fill) per tile and job, and `verify_limit` 1 in the trace check |
 | `ecc_paced_reads` | One bit flipped in every ring word once the whole 8-bit reference is in the ring, then every tile read once as single-tile reads, one every eight cycles. Both decompressors keep up at close to 16 samples per clock, so the five-sector records load 1.25 corrected words per cycle | Every read a ring hit, `ECC_CORRECTED` equal to the words of the loaded records. The ring checker's `c_corrected_backlog` shows that the corrected words got 1,023 ahead of a drain of one per cycle |
 | `perf_p010` | 1920x1088 P010 frame written at full rate, then read back at full rate | At least 3.8 samples per clock compressing and 7.2 decompressing |
+| `perf_nv12` | 1920x1088 NV12 frame written at full rate, then read back at full rate in raster order in bursts of 32 tiles (32 and 28 per tile row) | The same rates as `perf_p010`. The specification states its targets for a P010 frame, and we hold the 8-bit frame to them as well |
 | `campaign_ci` | 300 injected faults over 8 jobs (see Fault campaign) | Every fault record, the read data of every reference tile, the target images, `FAULT_COUNT`, `STALE_COUNT` |
 | `detection_ci` | 1,000 corruptions of 4 to 16 record bits over 7 jobs | The same, and the detection figure |
 | `campaign`, `detection` | The full runs of `make campaign`: 5,000 faults over 125 jobs and 10,000 trials over 70 jobs | As above |
@@ -217,7 +218,7 @@ is taken, and the next job runs and matches the model. No new DRAM request
 may be presented later than 64 cycles after the abort is written (the
 allowance of the tiering check for requests already in the pipeline),
 although a request whose valid was already up completes its handshake.
-| `read_steps` | An explicit read plan (read pattern `plan`): `["rows", plane, first, last, wait]`, `["tile", plane, row, col, tiles, wait, idle]` and `["pause", cycles]` |
+| `read_steps` | An explicit read plan (read pattern `plan`): `["rows", plane, first, last, wait]`, `["raster", wait]` (every row in raster order, in bursts of at most `read_burst_max` tiles), `["tile", plane, row, col, tiles, wait, idle]` and `["pause", cycles]` |
 | `check_hit_latency` | Worst and 99th percentile first-beat latency of the reads that the tiering model knows are ring hits. A tile counts when its fill was issued at least 600 cycles before the read and no record read of it falls between then and the read's first beat, because a miss read of a tile below the window can look like its fill in the trace |
 | `settle_expect` | Tiles `[plane, row, col]` whose first request must be followed by a codec pause long enough for the tiering check's pause rule. The check fails when the pause is too short, and it also asks that the header row of every row of the filled window prefix has been read by the end of the pause |
 | `fill_end_reads` | Reads timed against a fill's end, each `[plane, row, col, offset]` (see below) |
