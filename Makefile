@@ -10,6 +10,11 @@ CORES := $(shell nproc)
 RTL_F := rtl/bdn_fbc.f
 CHECK_F := rtl/bdn_fbc_check.f
 
+# The jobserver is a pipe, which the runners inherit through the + on their
+# recipes. A fifo in /tmp would be deleted when make exits, under runners and
+# builds that still need it. Note that the + also runs them under make -n.
+MAKEFLAGS += --jobserver-style=pipe
+
 .PHONY: ci ci-checks coverage-build lint test elab mutants mutants-ci coverage formal formal-ci model synth pnr netlist-test perf campaign tune clean
 
 # What CI runs on every landing. The coverage run is the test run of make
@@ -35,29 +40,29 @@ lint:
 	slang -Werror --top bdn_fbc -DBDN_FAKERAM -f syn/macros.f -f $(RTL_F)
 
 test:
-	bash dv/scripts/run_tests.sh ci
+	+bash dv/scripts/run_tests.sh ci
 
 elab:
 	mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 
 mutants-ci:
-	bash dv/mutants/run.sh ci
+	+bash dv/mutants/run.sh ci
 
 mutants:
-	bash dv/mutants/run.sh all
+	+bash dv/mutants/run.sh all
 
 coverage:
-	bash dv/scripts/run_tests.sh coverage
+	+bash dv/scripts/run_tests.sh coverage
 
 coverage-build:
-	bash dv/scripts/coverage.sh build
+	+bash dv/scripts/coverage.sh build
 
 formal:
-	bash dv/formal/run.sh
+	+bash dv/formal/run.sh
 
 formal-ci:
-	FORMAL_SET=ci bash dv/formal/run.sh
+	+FORMAL_SET=ci bash dv/formal/run.sh
 
 model:
 	bash dv/formal/murphi/run.sh
@@ -79,10 +84,10 @@ netlist-test:
 	exit $$status
 
 perf:
-	bash dv/scripts/run_tests.sh perf
+	+bash dv/scripts/run_tests.sh perf
 
 campaign:
-	bash dv/scripts/run_tests.sh campaign
+	+bash dv/scripts/run_tests.sh campaign
 
 tune:
 	python3 dv/model/tune.py

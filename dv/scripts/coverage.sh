@@ -21,6 +21,7 @@ fail() {
 command -v verilator_coverage >/dev/null || fail "verilator_coverage is not installed"
 coverage_flags="--coverage-line --coverage-user"
 source dv/scripts/jobs.sh
+slots_init
 cache_init "$root"
 
 # The testbench build alone, which make ci starts beside lint and elaboration
