@@ -16,7 +16,7 @@
 slots_fd=
 
 slots_init() {
-  local auth source word words flags=() fifo count children_fd
+  local auth source word words flags=() overrides= fifo count children_fd
   auth=$(grep -oE -- '--jobserver-auth=[^ ]+' <<<"${MAKEFLAGS:-}" | tail -n 1)
   auth=${auth#--jobserver-auth=}
   case $auth in
@@ -24,14 +24,16 @@ slots_init() {
     [0-9]*,[0-9]*) source=/proc/self/fd/${auth%,*} ;;
   esac
   if [[ -n ${source:-} ]] && { exec {slots_fd}<>"$source" {children_fd}<>"$source"; } 2>/dev/null; then
-    read -ra words <<<"${MAKEFLAGS:-}"
+    # Variable overrides follow a lone --, and the options must go before it
+    [[ $MAKEFLAGS == *" -- "* ]] && overrides=" -- ${MAKEFLAGS#* -- }"
+    read -ra words <<<"${MAKEFLAGS%% -- *}"
     for word in "${words[@]}"; do
       case $word in
         --jobserver-auth=* | --sync-mutex=* | -O* | --output-sync*) ;;
         *) flags+=("$word") ;;
       esac
     done
-    export MAKEFLAGS="${flags[*]} --jobserver-auth=$children_fd,$children_fd"
+    export MAKEFLAGS="${flags[*]} --jobserver-auth=$children_fd,$children_fd$overrides"
     return 0
   fi
 
