@@ -292,7 +292,27 @@ Every DRAM read carries its tracker number and a generation bit as its ID. A
 read ends exactly once, with its last beat or with a timeout. A timed-out
 tracker flips its generation and stays out of use until its late data has
 arrived or one more timeout period has passed, and data of a stale generation
-is dropped and counted. The Murphi model of the read protocol
+is dropped and counted.
+
+A tracker's timer is loaded with the read timeout at the AR handshake and
+counts down in every cycle with RREADY high until the read's last beat is
+taken at the port, so it measures DRAM's time only. We lower RREADY only when
+the response skid is full, and that happens while the single event register
+waits for the ring's fill port or for the tracker's four-entry fault queue.
+The clearest case is job start. The fault log takes no records during the
+768-cycle clear of its once-per-tile filter, but the prefetcher already reads
+header rows and fills. Five failed fills in that time fill the fault queue
+and hold the event register, and a free-running timer would then expire
+reads that DRAM had answered in time. The quarantine after a timeout counts
+the same cycles. A last beat that waits in the skid or in the event register
+has already passed the port, so its read can no longer expire.
+
+We do not hold the prefetcher during the clear. Codec reads are held then
+anyway, and the header rows and fills that the prefetcher issues are ready
+when they start. Failed fills only hold the read channel until the log takes
+records again.
+
+The Murphi model of the read protocol
 (``dv/formal/murphi/read_protocol.m``) checks that with this rule a present
 ring entry always holds its own tile of the current job, that a merge or a
 miss only ever waits on a read in flight, and that no wrong data is returned

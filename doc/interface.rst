@@ -250,9 +250,10 @@ as long as the codec keeps writing tiles of its own parity.
 
 A read held for room waits for the return of the oldest read, because reads
 are returned in order. The time is set by the DRAM reads that the oldest
-read's tiles need. With T the job's ``TIMEOUT.read_timeout``, a DRAM read
-ends within T of its address handshake, and its tracker is free again within
-2T, because a tracker whose read timed out stays busy for up to one more T.
+read's tiles need. With T the read timeout, counted as DRAM accesses below
+gives it, a DRAM read has its last beat or its timeout within T of its address
+handshake, and its tracker is free again within 2T, because a tracker whose
+read timed out stays out of use for up to one more T.
 A read that finds all 32 trackers busy therefore gets one within 2T unless
 another read takes it first. Miss reads are given a free tracker first, then
 verify reads, then the prefetcher's header row reads and fills. A tile's
@@ -397,15 +398,26 @@ Verify read                   2 to 12   ``{tracker (5), generation}``
 A header line covers eight consecutive tiles of one tile row (16 bytes) and
 its strobes are set for the headers it carries. At most 32 reads are
 outstanding. Read data may return in any order across IDs and interleaved.
-Every read ends with its last beat or after the job's read timeout. A read
-that timed out keeps its tracker busy until its late data has arrived or one
-more timeout period has passed, and data whose generation is stale is taken
-and dropped. A response whose ID names a tracker that has no read issued (for
-example a second copy of a response that arrives after the tracker was given
-a new tile and before its new read was accepted) is dropped the same way,
-and so are beats that arrive for a tracker after its read's last beat or
-timeout and before its next AR. Each dropped response adds one to ``STALE_COUNT``, whatever its number of
-beats.
+
+Every read ends with its last beat or with a timeout. The read timeout T is
+the job's ``TIMEOUT.read_timeout``, counted in the cycles in which RREADY is
+high, from the cycle after the AR handshake. A read times out when its last
+beat has not been handshaken within the first T of those cycles. Outside reset
+RREADY is low only while the block's two-beat response buffer is full, which
+happens when read events wait for the ring or for the fault queue (the fault
+queue waits, for example, while the fault log's filter is cleared at job
+start). DRAM cannot answer in those cycles, so they are not counted. For
+example, with T of 400 and RREADY low for 300 cycles after the AR handshake, a
+last beat taken 650 cycles after the handshake is in time.
+
+A read that timed out keeps its tracker out of use until its late data has
+arrived or T more cycles with RREADY high have passed, and data whose
+generation is stale is taken and dropped. A response whose ID names a tracker
+that has no read issued (for example a second copy of a response that arrives
+after the tracker was given a new tile and before its new read was accepted)
+is dropped the same way, and so are beats that arrive for a tracker after its
+read's last beat or timeout and before its next AR. Each dropped response adds
+one to ``STALE_COUNT``, whatever its number of beats.
 
 Record and header line writes share one pool of 64 IDs. The write engine
 counts, for each ID, the writes that are still owed a response, timed-out

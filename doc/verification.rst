@@ -96,6 +96,12 @@ Test                      What it checks
 ``fault_backlog``         Three failed header rows and repeated misses of a
                           failing tile with the fault log read only at the end,
                           so that records and overflows count each tile once
+``timeout_stall``         Six fills that fail at job start, while the fault log's
+                          filter is cleared, at a read timeout of 400. The failed
+                          fills hold RREADY low, and no other read may time out
+``timeout_long``          The same at a read timeout of 2000
+``timeout_short``         The same frame at a read timeout of 400 with no DRAM
+                          fault
 ``abort_reads``           Abort with 32 DRAM reads outstanding and a write retry
                           pending, then a job that runs to the end
 ``abort_switch``          Abort while a job drains with the next one armed
@@ -587,12 +593,16 @@ port and the fault queue may hold the pool at will. The module takes the
 number of trackers as a parameter, 32 by default, and the harness builds it
 smaller with a short read timeout:
 
-=========  ========  ============  ====================
-Task       Trackers  Read timeout  Engine
-=========  ========  ============  ====================
-``prove``  8         8 cycles      k-induction, depth 4
-``short``  2         1 cycle       k-induction, depth 4
-=========  ========  ============  ====================
+=========  ========  ============  ====================  ========
+Task       Trackers  Read timeout  Engine                Solver
+=========  ========  ============  ====================  ========
+``prove``  8         8 cycles      k-induction, depth 4  bitwuzla
+``short``  2         1 cycle       k-induction, depth 4  yices
+=========  ========  ============  ====================  ========
+
+The ``prove`` task runs on bitwuzla. With yices its induction step was still
+open after 42 minutes of processor time and was stopped, while bitwuzla
+closes it in under a minute.
 
 Requests are free in every field but their tag, so any port may ask for any
 kind of read. Each request carries a tag of the harness in its miss entry
@@ -611,28 +621,35 @@ review in ``doc/design_review.rst``).
 
 Both tasks prove that every beat or timeout event of the pool belongs to a
 read that was issued and has not yet ended, so no read ends twice and none
-ends without its AR, that the beat of every data event was sent for that
-event's read, and that an issued read has ended, expired or has its end
-waiting in the event register within the timeout plus two cycles. The end
+ends without its AR, and that the beat of every data event was sent for that
+event's read. They also prove the read timeout as the interface document
+states it. The harness counts the cycles with RREADY high from each read's AR
+until its own last beat at the port. A read whose last beat has not come
+within the first T of them has expired or has its end waiting in the event
+register, and a read that expired had no last beat within them. The end
 that follows an expiry waits only for the event register, which the ring and
 the fault queue can hold indefinitely, so that step is not bounded. The
 invariants of the harness tie each tracker, the port's read window and drop
 flags, both skid entries and the event register to the harness's reads and
 bursts. One of them needs timing. A stale beat can sit in the skid's spare
 entry behind a beat that waits for the event register, and we show that the
-waiting beat's read times out, which frees the skid, before the stale beat's
-tracker could issue that beat's generation again. The cover task reaches an end
+waiting beat's tracker has less time left than the stale beat's tracker. No
+timer moves while the spare entry is full, because RREADY is low, so the
+stale beat's tracker cannot issue that beat's generation again before the
+skid drains. The cover task reaches an end
 by data, an end by timeout, the eighth timeout of a header row, a verify read,
-a counted stale response and a stale beat dropped with the ID of an open read.
+a counted stale response, a stale beat dropped with the ID of an open read and
+a running read whose timer is held by a full skid.
 
 The fetch engine's bound checker holds the same properties at the full size
 in every run that includes the engine. It numbers each tracker's reads and
 shadows the response skid with the owner of each beat. A fired event must
 belong to the oldest read of its tracker that has not ended
 (``read_event_issued``), an event may only be loaded for an issued read
-(``read_load_issued``), a taken beat must be the tracker's current read's own
-(``read_take_owner``), and a running read must expire within its timeout
-(``read_expires``).
+(``read_load_issued``), and a taken beat must be the tracker's current read's
+own (``read_take_owner``). A read must expire in the cycle after its first T
+cycles with RREADY high have passed without its own last beat at the port
+(``read_expires``), and never otherwise (``read_expires_not_early``).
 
 Layout
 ------

@@ -53,8 +53,7 @@ module bdn_fetch_check
     input logic [DRAM_ID_W-1:0] m_axi_rid,
     input logic                 m_axi_rlast,
     input logic [TIMEOUT_W-1:0] read_timeout,
-    input logic [ TRACKERS-1:0] tracker_issued,
-    input logic [ TRACKERS-1:0] tracker_expired,
+    input logic [ TRACKERS-1:0] tracker_expire,
     input logic                 tracker_event_load,
     input logic                 tracker_timeout_take,
     input logic                 tracker_event_fire,
@@ -411,6 +410,7 @@ module bdn_fetch_check
   int take_owner_q;
   int event_number_q;
   logic [TRACKER_W-1:0] event_tracker_q;
+  logic [TRACKERS-1:0] waiting_q;
   logic [TRACKERS-1:0][TIMEOUT_W-1:0] running_q;
   logic [TRACKERS-1:0][TIMEOUT_W-1:0] running_limit_q;
   logic response_fire;
@@ -449,6 +449,7 @@ module bdn_fetch_check
       response_burst_q <= '0;
       event_number_q <= 0;
       event_tracker_q <= '0;
+      waiting_q <= '0;
       running_q <= '0;
       running_limit_q <= '0;
     end else begin
@@ -466,13 +467,17 @@ module bdn_fetch_check
         end
       end
       for (int t = 0; t < TRACKERS; t++) begin
-        if (tracker_busy[t] && tracker_issued[t] && !tracker_expired[t]) begin
-          running_q[t] <= running_q[t] + 1'b1;
-        end
+        if (waiting_q[t] && m_axi_rready) running_q[t] <= running_q[t] + 1'b1;
+        if (tracker_expire[t]) waiting_q[t] <= 1'b0;
+      end
+      if (response_fire && m_axi_rlast
+          && response_owner == issued_number_q[m_axi_rid[DRAM_ID_W-1:1]]) begin
+        waiting_q[m_axi_rid[DRAM_ID_W-1:1]] <= 1'b0;
       end
       if (m_axi_arvalid && m_axi_arready) begin
         issued_number_q[address_tracker] <= read_number_q[address_tracker];
         latest_number_q[m_axi_arid] <= read_number_q[address_tracker];
+        waiting_q[address_tracker] <= 1'b1;
         running_q[address_tracker] <= '0;
         running_limit_q[address_tracker] <= read_timeout;
       end
@@ -496,11 +501,14 @@ module bdn_fetch_check
   assert property (tracker_take |-> take_owner_q == read_number_q[tracker_beat_id]
       && issued_number_q[tracker_beat_id] == read_number_q[tracker_beat_id]);
 
-  // An issued read expires within its timeout, unless it has ended
+  // Read timeout as DRAM sees it. A read expires exactly when the first T
+  // cycles with RREADY high after its AR have passed without its own last
+  // beat at the port, and never earlier.
   for (genvar t = 0; t < TRACKERS; t++) begin : g_read_timeout
     read_expires :
-    assert property (tracker_busy[t] && tracker_issued[t] && !tracker_expired[t]
-        |-> running_q[t] <= running_limit_q[t]);
+    assert property (waiting_q[t] && running_q[t] == running_limit_q[t] |-> tracker_expire[t]);
+    read_expires_not_early :
+    assert property (tracker_expire[t] |-> waiting_q[t] && running_q[t] == running_limit_q[t]);
   end
 
 endmodule
@@ -549,8 +557,7 @@ bind bdn_fetch bdn_fetch_check u_fetch_check (
     .m_axi_rid           (m_axi_rid),
     .m_axi_rlast         (m_axi_rlast),
     .read_timeout        (job_desc.read_timeout),
-    .tracker_issued      (u_tracker.issued_q),
-    .tracker_expired     (u_tracker.expired_q),
+    .tracker_expire      (u_tracker.expire),
     .tracker_event_load  (u_tracker.event_load),
     .tracker_timeout_take(u_tracker.timeout_take),
     .tracker_event_fire  (u_tracker.tracker_event_fire),

@@ -334,12 +334,13 @@ module bdn_fetch_tracker
   assign r_ready = r_pop;
   assign r_stale_end = r_valid && !r_match && r_last;
 
-  // Expiry, shared by the timers and the port
+  // Expiry, shared by the timers and the port. A read is timed at the port
+  // only, from its AR to its last beat there, so a last beat that waits in
+  // the skid or behind the event register can no longer expire.
   always_comb begin
     for (int t = 0; t < TRACKER_COUNT; t++) begin
-      expire[t] = busy_q[t] && issued_q[t] && !expired_q[t] && (timer_q[t] == '0)
-          && !(ar_fire && (ar_tracker == TRACKER_W'(t)))
-          && !(r_take && r_last && (r_tracker == TRACKER_W'(t)));
+      expire[t] = port_open_q[t] && (timer_q[t] == '0)
+          && !(ar_fire && (ar_tracker == TRACKER_W'(t)));
     end
   end
 
@@ -435,22 +436,25 @@ module bdn_fetch_tracker
         end
 
         // Timer and quarantine. A timed-out tracker flips its generation at
-        // once, so the rest of its late response is dropped as stale.
+        // once, so the rest of its late response is dropped as stale. Both
+        // count only the cycles in which RREADY is high, because DRAM cannot
+        // answer while we hold the channel (a stalled event register fills
+        // the skid and lowers RREADY).
         if (issue_here) begin
           issued_q[t] <= 1'b1;
           timer_q[t]  <= job_desc.read_timeout;
-        end else if (busy_q[t] && issued_q[t] && !expired_q[t] && !(beat_here && r_last)) begin
+        end else if (port_open_q[t]) begin
           if (expire[t]) begin
             expired_q[t]    <= 1'b1;
             quarantine_q[t] <= 1'b1;
             generation_q[t] <= !generation_q[t];
             timer_q[t]      <= job_desc.read_timeout;
-          end else begin
+          end else if (m_axi_rready) begin
             timer_q[t] <= timer_q[t] - 1'b1;
           end
         end else if (quarantine_q[t]) begin
           if (timer_q[t] == '0) quarantine_q[t] <= 1'b0;
-          else timer_q[t] <= timer_q[t] - 1'b1;
+          else if (m_axi_rready) timer_q[t] <= timer_q[t] - 1'b1;
         end
 
         if (r_stale_end && (r_tracker == TRACKER_W'(t)) && quarantine_q[t]

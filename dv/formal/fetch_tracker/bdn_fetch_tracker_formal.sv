@@ -164,23 +164,47 @@ module bdn_fetch_tracker_formal
   assign end_fire = tracker_event_fire && tracker_event.last;
   assign new_id = {u_dut.free_tracker, u_dut.generation_q[u_dut.free_tracker]};
 
-  // Reads by tag: requested, address accepted, cycles since the address
+  // Owner of the burst at the port, by the rule below
+  owner_t [IDS-1:0] latest_q;
+  logic [IDS-1:0] burst_q;
+  owner_t [IDS-1:0] burst_owner_q;
+  owner_t port_owner;
+
+  assign port_owner = burst_q[m_axi_rid] ? burst_owner_q[m_axi_rid] : latest_q[m_axi_rid];
+
+  // Reads by tag: requested, address accepted with its ID, answered by its
+  // own last beat in time, and the cycles with RREADY high since the address
+  // until that beat. A read is answered in time when its last beat is taken
+  // within the first TIMEOUT such cycles. The tag alone does not name the
+  // read at the port, because a stale burst on the tracker's other ID may
+  // carry the same tag.
   logic [TAGS-1:0] open_q;
   logic [TAGS-1:0] issued_q;
+  logic [TAGS-1:0] answered_q;
   logic [TAGS-1:0][AGE_W-1:0] age_q;
+  logic [TAGS-1:0][DRAM_ID_W-1:0] read_id_q;
   logic [TAG_W-1:0] address_tag_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      open_q   <= '0;
-      issued_q <= '0;
+      open_q     <= '0;
+      issued_q   <= '0;
+      answered_q <= '0;
     end else begin
       if (request_fire) address_tag_q <= request_tag;
       for (int t = 0; t < TAGS; t++) begin
-        if (issued_q[t] && age_q[t] != '1) age_q[t] <= age_q[t] + 1'b1;
+        if (issued_q[t] && !answered_q[t] && m_axi_rready && age_q[t] != '1) begin
+          age_q[t] <= age_q[t] + 1'b1;
+        end
+        if (issued_q[t] && port_fire && m_axi_rlast && m_axi_rid == read_id_q[t]
+            && port_owner == {1'b1, TAG_W'(t)} && age_q[t] < AGE_W'(TIMEOUT)) begin
+          answered_q[t] <= 1'b1;
+        end
         if (ar_fire && address_tag_q == TAG_W'(t)) begin
-          issued_q[t] <= 1'b1;
-          age_q[t]    <= '0;
+          issued_q[t]   <= 1'b1;
+          answered_q[t] <= 1'b0;
+          age_q[t]      <= '0;
+          read_id_q[t]  <= m_axi_arid;
         end
         if (end_fire && event_tag == TAG_W'(t)) begin
           open_q[t]   <= 1'b0;
@@ -195,13 +219,6 @@ module bdn_fetch_tracker_formal
   // accepted with its ID before the burst's first beat, and bursts of one ID
   // do not interleave, so a beat that follows a beat without last continues
   // that burst.
-  owner_t [IDS-1:0] latest_q;
-  logic [IDS-1:0] burst_q;
-  owner_t [IDS-1:0] burst_owner_q;
-  owner_t port_owner;
-
-  assign port_owner = burst_q[m_axi_rid] ? burst_owner_q[m_axi_rid] : latest_q[m_axi_rid];
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       latest_q <= '0;
@@ -287,11 +304,13 @@ module bdn_fetch_tracker_formal
         assert (event_owner.valid && event_owner.tag == event_tag);
       end
 
-      // An issued read has ended, expired or is inside its timeout
+      // A read not answered in time has expired or ends, and a read expires
+      // only once its time has run out unanswered
       for (int t = 0; t < TAGS; t++) begin
-        if (issued_q[t] && age_q[t] > AGE_W'(TIMEOUT + 1)) begin
+        if (issued_q[t] && !answered_q[t] && age_q[t] > AGE_W'(TIMEOUT)) begin
           assert (tag_expired[t] || tag_ending[t]);
         end
+        if (tag_expired[t]) assert (!answered_q[t] && age_q[t] >= AGE_W'(TIMEOUT));
       end
     end
   end
@@ -336,6 +355,8 @@ module bdn_fetch_tracker_formal
         assert (u_dut.busy_q[address_tracker] && !u_dut.issued_q[address_tracker]);
         assert (m_axi_arid[0] == u_dut.generation_q[address_tracker]);
         assert (address_tag_q == u_dut.info_q[address_tracker].entry);
+        assert (latest_q[m_axi_arid] != {1'b1, address_tag_q});
+        if (burst_q[m_axi_arid]) assert (burst_owner_q[m_axi_arid] != {1'b1, address_tag_q});
       end
 
       for (int k = 0; k < TRACKER_COUNT; k++) begin
@@ -346,6 +367,7 @@ module bdn_fetch_tracker_formal
         end
         if (u_dut.issued_q[k] || u_dut.expired_q[k]) assert (u_dut.busy_q[k]);
         if (u_dut.expired_q[k]) assert (u_dut.issued_q[k]);
+        if (u_dut.quarantine_q[k] && u_dut.busy_q[k]) assert (u_dut.expired_q[k]);
         if (u_dut.port_open_q[k]) begin
           assert (u_dut.busy_q[k] && u_dut.issued_q[k] && !u_dut.expired_q[k]);
         end
@@ -363,9 +385,12 @@ module bdn_fetch_tracker_formal
           end
         end
 
-        // Age of a running read against its timer
+        // Age of a running read against its timer, and its port window
         if (u_dut.busy_q[k] && u_dut.issued_q[k] && !u_dut.expired_q[k]) begin
           assert (age_q[u_dut.info_q[k].entry] + AGE_W'(u_dut.timer_q[k]) == AGE_W'(TIMEOUT));
+          assert (u_dut.port_open_q[k] == !answered_q[u_dut.info_q[k].entry]);
+          if (!u_dut.port_open_q[k]) assert (u_dut.timer_q[k] < TIMEOUT_W'(TIMEOUT));
+          assert (read_id_q[u_dut.info_q[k].entry] == {k[TRACKER_W-1:0], u_dut.generation_q[k]});
         end
 
         // Port: the latest read with the tracker's ID is its open read, and a
@@ -383,6 +408,13 @@ module bdn_fetch_tracker_formal
         for (int g = 0; g < 2; g++) begin
           if (burst_q[{k[TRACKER_W-1:0], 1'(g)}] && !u_dut.drop_q[k][g]) begin
             assert (u_dut.port_burst_q[k] && u_dut.generation_q[k] == 1'(g));
+          end
+          if (u_dut.drop_q[k][g]) begin
+            assert (burst_q[{k[TRACKER_W-1:0], 1'(g)}]);
+            if ((u_dut.port_open_q[k] || (u_dut.busy_q[k] && !u_dut.issued_q[k]))
+                && u_dut.generation_q[k] == 1'(g)) begin
+              assert (burst_owner_q[{k[TRACKER_W-1:0], 1'(g)}] != {1'b1, u_dut.info_q[k].entry});
+            end
           end
         end
       end
@@ -443,8 +475,8 @@ module bdn_fetch_tracker_formal
   end
 
   // Reachability of an end by data, an end by timeout, a dropped response, a
-  // verify read, the eighth timeout of a header row, and a stale beat with
-  // the ID of an open read
+  // verify read, the eighth timeout of a header row, a stale beat with the ID
+  // of an open read, and a read whose timer is held by a full skid
   always_comb begin
     if (rst_n) begin
       cover (end_fire && tracker_event.has_data);
@@ -454,6 +486,7 @@ module bdn_fetch_tracker_formal
       cover (end_fire && !tracker_event.has_data && tracker_event.kind == READ_HEADER_ROW);
       cover (port_fire && u_dut.port_drop && u_dut.port_open_q[port_tracker]
           && u_dut.generation_q[port_tracker] == m_axi_rid[0]);
+      cover (u_dut.port_open_q != '0 && !m_axi_rready && u_dut.u_r_skid.spare_valid_q);
     end
   end
 

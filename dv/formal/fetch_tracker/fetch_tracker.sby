@@ -12,7 +12,7 @@ cover: mode cover
 cover: depth 20
 
 [engines]
-prove: smtbmc yices
+prove: smtbmc bitwuzla
 short: smtbmc yices
 cover: smtbmc yices
 

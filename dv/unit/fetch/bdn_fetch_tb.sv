@@ -1293,6 +1293,18 @@ module bdn_fetch_tb;
       m_axi_arready <= 1'b0;
       m_axi_rvalid  <= 1'b0;
     end else begin
+      // The lost reads' timers stand still while RREADY is low, so the held
+      // beats move with them
+      if (burst_resume >= 0 && cycle < burst_resume && !m_axi_rready) begin
+        foreach (responses[i]) begin
+          if (responses[i].resume == burst_resume || responses[i].resume == burst_resume + 2) begin
+            responses[i].resume++;
+            responses[i].due++;
+          end
+        end
+        burst_resume++;
+      end
+
       if (m_axi_arvalid && m_axi_arready) begin
         response_t response;
         bit error;

@@ -124,6 +124,9 @@ the aperture's checker in `rtl/check`.
 | `verify_read` | Headers with two flipped bits in the mode or sector fields that keep the parity, and records with flipped prefix length bits, at both depths and in both concealment modes | Header cause when the verify read passes, length cause when it fails or the prefix fits no mode |
 | `verify_window` | Verify read of chroma tile 0/0 in a 32-row window held for 1,900 cycles while the codec moves the window to row 32 | Header cause, and row 32 in the same row slot reads back its own data |
 | `fault_backlog` | Three header rows of a 16-tile frame fail, and a tile below the window is missed three times with an error each time, with the fault log read only after the job | Records plus `FAULT_OVERFLOW` count each faulted tile once, `FAULT_COUNT` per cause |
+| `timeout_stall` | A 256x96 NV12 frame, read timeout 400, whose six fills of luma row 0 get SLVERR at job start while the fault log's filter is still being cleared. The failed fills fill the tracker's fault queue and hold RREADY low until the log takes records again | The six `read_error` records and no other fault, every other tile read back correctly, `STALE_COUNT` 0 |
+| `timeout_long` | The same with read timeout 2000 | As above |
+| `timeout_short` | The same frame with read timeout 400 and no DRAM fault | No fault |
 | `abort_reads` | Abort once 32 DRAM reads are outstanding and a record write retry is pending, then a normal job | See the abort checks below |
 | `abort_switch` | Abort while a job drains with the next job armed, then a 10-bit job | Armed job dropped, see the abort checks below |
 | `abort_timeouts` | Abort with fills, misses and header row reads whose responses come just before and just after the read timeout | `STALE_COUNT` for the late ones, see the abort checks below |
