@@ -324,7 +324,9 @@ Cause  Name                  Found when
 A failed header read is not remembered once a later header row read of the
 same row passes (when the window reaches it), so a read of another tile of a
 failed miss header line can return its data after that tile's fault has been
-logged.
+logged. In the same way, a missed tile whose header lookup came before a
+failing header row read of its row ended takes its header from a miss header
+read and returns its data, although the row's failure logs it.
 
 A record whose prefix disagrees with its header (the first record check of
 the tile format document) could be a corrupt record or a header with two

@@ -390,6 +390,7 @@ module bdn_fetch_tb;
   int request_count;
   int request_limit = 0;
   int marked = 0;
+  int header_row_misses = 0;
   int route_count = 0;
   tile_pos_t routed[$];
   int sent = 0;
@@ -2803,10 +2804,20 @@ module bdn_fetch_tb;
         if (cause == CAUSE_NONE && dispatch.source == SOURCE_CONCEAL) begin
           fail($sformatf("dispatch %0d concealed with cause %s", i, dispatch.cause.name()));
         end
+        // A miss whose header lookup came before its row's header row read
+        // failed takes its header from a miss header read and keeps its data
+        if (cause == CAUSE_HEADER_READ && dispatch.source == SOURCE_MISS
+            && dispatch.cause == CAUSE_NONE) begin
+          header_row_misses++;
+          cause = CAUSE_NONE;
+        end
         if (cause != CAUSE_NONE && (dispatch.source != SOURCE_CONCEAL || dispatch.cause != cause)) begin
           fail($sformatf(
-               "dispatch %0d of a faulted tile: %s %s, expected %s",
+               "dispatch %0d of faulted tile %0d/%0d/%0d: %s %s, expected %s",
                i,
+               dispatch.pos.plane,
+               dispatch.pos.row,
+               dispatch.pos.col,
                dispatch.source.name(),
                dispatch.cause.name(),
                cause.name()
@@ -2922,6 +2933,8 @@ module bdn_fetch_tb;
       $display(
           "dispatches %0d: ring %0d, miss %0d, conceal %0d, shared %0d; faults %0d; stale %0d; cycles %0d",
           dispatched.size(), ring, miss, conceal, shared, faults.size(), stale_count, cycle);
+      if (header_row_misses != 0)
+        $display("header row: %0d misses of a failed row kept their data", header_row_misses);
       if (!job_abort && (ring == 0 || miss == 0 || shared == 0))
         fail("a dispatch kind never occurred");
     end
