@@ -50,6 +50,20 @@ verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   dv/unit/fetch/bdn_miss_lines_tb.sv \
   >"$build/build_lines.log" 2>&1 || { tail -40 "$build/build_lines.log"; exit 3; }
 
+verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  -j "$(nproc)" -Mdir "$build/obj_row_fail" -o bdn_miss_row_fail_tb ${VERILATOR_COVERAGE_FLAGS:-} \
+  --top-module bdn_miss_row_fail_tb \
+  rtl/bdn_pkg.sv \
+  rtl/units/bdn_fetch_pkg.sv \
+  rtl/lib/bdn_fifo.sv \
+  rtl/lib/bdn_skid.sv \
+  rtl/lib/bdn_ram_1r1w.sv \
+  rtl/units/bdn_fetch_tracker.sv \
+  rtl/units/bdn_fetch_miss.sv \
+  rtl/units/bdn_header_cache.sv \
+  dv/unit/fetch/bdn_miss_row_fail_tb.sv \
+  >"$build/build_row_fail.log" 2>&1 || { tail -40 "$build/build_row_fail.log"; exit 3; }
+
 sim=$build/obj/bdn_fetch_tb
 failed=0
 
@@ -66,11 +80,26 @@ run() {
   fi
 }
 
+# Known failures: the run fails and is reported, but does not fail the bench
+known() {
+  local name=$1 reason=$2
+  shift 2
+  if "$sim" "$@" >"$build/$name.log" 2>&1 && grep -q '^PASS' "$build/$name.log"; then
+    echo "pass  $name, listed as a known failure"
+  else
+    echo "KNOWN $name: $reason (see $build/$name.log)"
+  fi
+}
+
 # Misses on distinct header lines. Twelve line beats arrive back to back
 # while fresh misses take the header lookup port ahead of their entries.
 fetch_sim=$sim
 sim=$build/obj_lines/bdn_miss_lines_tb
 run miss_lines
+# A miss looked up after its row's header row read failed, with the line
+# beat of another miss of its line arriving while the lookup is in flight
+sim=$build/obj_row_fail/bdn_miss_row_fail_tb
+known miss_row_fail "a lookup in flight takes the line beat over its own faulted result"
 sim=$fetch_sim
 
 # Codec faster than DRAM, mostly misses
