@@ -246,9 +246,11 @@ such read exists. When the line's beat leaves the tracker, every entry that
 waits on it takes its own header straight from the beat and checks it as the
 header cache would, so no entry looks the line up again and none depends on
 the header manager's four-line miss header buffer, which is still replaced in
-turn. A lookup that is still in flight when the beat arrives takes the beat
-as well, and no miss lookup goes out in the cycle the beat is written, because
-it would miss the line. A miss entry therefore reads its header line at most
+turn. A lookup that is still in flight when the beat arrives keeps the beat
+and uses it only if its own result comes back absent. A valid or faulted
+result wins, because the header cache may have learned in the meantime that
+the tile's header row read failed. No miss lookup goes out in the cycle the
+beat is written, because it would miss the line. A miss entry therefore reads its header line at most
 once per tile it holds, and a line is never read while another read of it for
 the miss buffer is out. As seen at the ports:
 

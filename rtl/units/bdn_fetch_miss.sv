@@ -95,6 +95,8 @@ module bdn_fetch_miss
   fault_cause_e [MISS_ENTRIES-1:0] cause_q;
   logic [MISS_ENTRIES-1:0][REFS_W-1:0] refs_q;
   logic [MISS_ENTRIES-1:0][MISS_W-1:0] owner_q;
+  logic [MISS_ENTRIES-1:0] beat_held_q;
+  logic [MISS_ENTRIES-1:0] beat_bad_q;
 
   // Request queue
   logic request_valid;
@@ -138,6 +140,8 @@ module bdn_fetch_miss
   header_check_t [HEADERS-1:0] line_checks;
   logic [1:0] line_in_lookup;
   logic [MISS_ENTRIES-1:0] line_take;
+  logic [MISS_ENTRIES-1:0] line_hold;
+  logic [MISS_ENTRIES-1:0] line_late;
 
   // Streams
   logic [DECOMPRESSORS-1:0] stream_valid;
@@ -307,11 +311,13 @@ module bdn_fetch_miss
       line_in_lookup[stage] = lookup_pipe_valid_q[stage]
           && lookup_pipe_line_q[stage] == line_arrived;
     end
+    // A lookup in flight keeps the beat only if its own result is absent,
+    // because the header cache may know the row as failed by then
     for (int e = 0; e < MISS_ENTRIES; e++) begin
-      line_take[e] = line_fire && ((state_q[e] == MISS_HEADER_WAIT
-          && owner_q[e] == tracker_event.entry)
-          || (line_in_lookup[0] && lookup_pipe_entry_q[0] == MISS_W'(e))
-          || (line_in_lookup[1] && lookup_pipe_entry_q[1] == MISS_W'(e)));
+      line_hold[e] = line_fire && line_in_lookup[0] && lookup_pipe_entry_q[0] == MISS_W'(e);
+      line_late[e] = line_fire && line_in_lookup[1] && lookup_pipe_entry_q[1] == MISS_W'(e);
+      line_take[e] = line_fire && state_q[e] == MISS_HEADER_WAIT
+          && owner_q[e] == tracker_event.entry;
     end
   end
 
@@ -320,17 +326,20 @@ module bdn_fetch_miss
   // Entry state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q   <= '{default: MISS_FREE};
-      pending_q <= '0;
-      pos_q     <= '0;
-      header_q  <= '0;
-      cause_q   <= '{default: CAUSE_NONE};
-      refs_q    <= '0;
-      owner_q   <= '0;
+      state_q     <= '{default: MISS_FREE};
+      pending_q   <= '0;
+      pos_q       <= '0;
+      header_q    <= '0;
+      cause_q     <= '{default: CAUSE_NONE};
+      refs_q      <= '0;
+      owner_q     <= '0;
+      beat_held_q <= '0;
+      beat_bad_q  <= '0;
     end else if (job_start) begin
       state_q   <= '{default: MISS_FREE};
       pending_q <= '0;
       refs_q    <= '0;
+      beat_held_q <= '0;
     end else begin
       for (int e = 0; e < MISS_ENTRIES; e++) begin
         logic [REFS_W-1:0] refs;
@@ -353,9 +362,11 @@ module bdn_fetch_miss
 
         if (lookup_issue && lookup_entry == MISS_W'(e)) pending_q[e] <= 1'b1;
 
-        // A lookup whose entry took the line beat meanwhile is dropped
+        // Lookup result. An absent header falls back to a line beat that the
+        // lookup saw go by, and only then to a line read.
         if (lookup_pipe_valid_q[1] && lookup_pipe_entry_q[1] == MISS_W'(e)) begin
-          pending_q[e] <= 1'b0;
+          pending_q[e]   <= 1'b0;
+          beat_held_q[e] <= 1'b0;
           if (state_q[e] == MISS_LOOKUP) begin
             unique case (hdr_fch_lookup.status)
               LOOKUP_VALID: begin
@@ -367,8 +378,12 @@ module bdn_fetch_miss
                 cause_q[e] <= hdr_fch_lookup.cause;
               end
               default: begin
-                state_q[e] <= line_shared ? MISS_HEADER_WAIT : MISS_HEADER_READ;
-                owner_q[e] <= line_shared ? line_owner : MISS_W'(e);
+                if (beat_held_q[e]) begin
+                  state_q[e] <= beat_bad_q[e] ? MISS_FAILED : MISS_DATA_READ;
+                end else begin
+                  state_q[e] <= line_shared ? MISS_HEADER_WAIT : MISS_HEADER_READ;
+                  owner_q[e] <= line_shared ? line_owner : MISS_W'(e);
+                end
               end
             endcase
           end
@@ -378,19 +393,23 @@ module bdn_fetch_miss
           state_q[e] <= (state_q[e] == MISS_HEADER_READ) ? MISS_HEADER_WAIT : MISS_DATA_WAIT;
         end
 
-        // Header straight from the line beat, checked as a lookup would
-        if (line_take[e]) begin
+        // Header straight from the line beat, checked as a lookup would. A
+        // lookup one stage from its result keeps the beat until the result.
+        if (line_take[e] || line_hold[e]
+            || (line_late[e] && state_q[e] == MISS_LOOKUP && hdr_fch_lookup.status != LOOKUP_VALID
+                && hdr_fch_lookup.status != LOOKUP_FAULTED)) begin
           logic [2:0] index;
+          logic bad;
           index = pos_q[e].col[2:0];
-          if (tracker_event.beat_error) begin
-            state_q[e] <= MISS_FAILED;
-            cause_q[e] <= tracker_event.cause;
-          end else if (line_checks[index].faulted) begin
-            state_q[e] <= MISS_FAILED;
-            cause_q[e] <= line_checks[index].cause;
+          bad   = tracker_event.beat_error || line_checks[index].faulted;
+          if (tracker_event.beat_error) cause_q[e] <= tracker_event.cause;
+          else if (line_checks[index].faulted) cause_q[e] <= line_checks[index].cause;
+          else header_q[e] <= tracker_event.data[HEADER_W*index+:HEADER_W];
+          if (line_hold[e]) begin
+            beat_held_q[e] <= 1'b1;
+            beat_bad_q[e]  <= bad;
           end else begin
-            state_q[e]  <= MISS_DATA_READ;
-            header_q[e] <= tracker_event.data[HEADER_W*index+:HEADER_W];
+            state_q[e] <= bad ? MISS_FAILED : MISS_DATA_READ;
           end
         end
 

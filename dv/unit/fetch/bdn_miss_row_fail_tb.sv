@@ -299,7 +299,7 @@ module bdn_miss_row_fail_tb;
 
   always @(posedge clk) begin
     if (rst_n && second_entry >= 0) begin
-      if (u_miss.line_fire && u_miss.line_take[second_entry]
+      if (u_miss.line_fire && (u_miss.line_hold[second_entry] || u_miss.line_late[second_entry])
           && u_miss.state_q[second_entry] == u_miss.MISS_LOOKUP) begin
         second_took_in_flight = 1'b1;
       end
@@ -319,7 +319,7 @@ module bdn_miss_row_fail_tb;
             "  cycle %0d: line beat fires, lookup pipe valid %b, second tile takes it %b",
             cycle,
             u_miss.lookup_pipe_valid_q,
-            u_miss.line_take[second_entry]
+            u_miss.line_hold[second_entry] || u_miss.line_late[second_entry]
         );
       if (u_miss.lookup_pipe_valid_q[1] && int'(u_miss.lookup_pipe_entry_q[1]) == second_entry)
         $display(

@@ -80,17 +80,6 @@ run() {
   fi
 }
 
-# Known failures: the run fails and is reported, but does not fail the bench
-known() {
-  local name=$1 reason=$2
-  shift 2
-  if "$sim" "$@" >"$build/$name.log" 2>&1 && grep -q '^PASS' "$build/$name.log"; then
-    echo "pass  $name, listed as a known failure"
-  else
-    echo "KNOWN $name: $reason (see $build/$name.log)"
-  fi
-}
-
 # Misses on distinct header lines. Twelve line beats arrive back to back
 # while fresh misses take the header lookup port ahead of their entries.
 fetch_sim=$sim
@@ -99,7 +88,7 @@ run miss_lines
 # A miss looked up after its row's header row read failed, with the line
 # beat of another miss of its line arriving while the lookup is in flight
 sim=$build/obj_row_fail/bdn_miss_row_fail_tb
-known miss_row_fail "a lookup in flight takes the line beat over its own faulted result"
+run miss_row_fail
 sim=$fetch_sim
 
 # Codec faster than DRAM, mostly misses
