@@ -102,6 +102,8 @@ Test                      What it checks
 ``timeout_long``          The same at a read timeout of 2000
 ``timeout_short``         The same frame at a read timeout of 400 with no DRAM
                           fault
+``timeout_rready``        The codec's RREADY at 15 percent, a read timeout of 400
+                          and no DRAM fault, at 8 and 10 bits
 ``abort_reads``           Abort with 32 DRAM reads outstanding and a write retry
                           pending, then a job that runs to the end
 ``abort_switch``          Abort while a job drains with the next one armed

@@ -100,6 +100,9 @@ class bdn_tb_dram;
   int                                         outstanding_reads;
   int                                         max_outstanding_reads;
   int                                         dropped;
+  int                                         read_stall_cycles;
+  int                                         read_stall_run;
+  int                                         read_stall_longest;
 
   function new(virtual bdn_tb_axi_if #(40, 6, 128) vif, longint seed);
     this.vif = vif;
@@ -123,6 +126,9 @@ class bdn_tb_dram;
     write_beats = 0;
     max_outstanding_reads = 0;
     dropped = 0;
+    read_stall_cycles = 0;
+    read_stall_run = 0;
+    read_stall_longest = 0;
     write_seq = 0;
     order_errors = 0;
     early_headers = 0;
@@ -532,6 +538,13 @@ class bdn_tb_dram;
       end else if (read_drop_pct > 0 && rng.percent(read_drop_pct)) dropped++;
       else r_pending.push_back(txn);
     end
+
+    // Read data held back by the block
+    if (vif.rvalid && !vif.rready) begin
+      read_stall_cycles++;
+      read_stall_run++;
+      if (read_stall_run > read_stall_longest) read_stall_longest = read_stall_run;
+    end else read_stall_run = 0;
 
     // Read data, interleaved across IDs
     if (vif.rvalid && vif.rready) begin

@@ -669,6 +669,8 @@ class bdn_tb_env;
         "[tb] dram: %0d read bursts (%0d beats), %0d write bursts (%0d beats), %0d reads outstanding at most",
         dram.read_bursts, dram.read_beats, dram.write_bursts, dram.write_beats,
         dram.max_outstanding_reads);
+    $display("[tb] dram: read data held by RREADY low for %0d cycles, %0d at most in a row",
+             dram.read_stall_cycles, dram.read_stall_longest);
     if (dram.max_outstanding_reads > 32)
       error($sformatf("%0d DRAM reads outstanding, 32 at most", dram.max_outstanding_reads));
     trace.close();

@@ -60,6 +60,8 @@ model answers later than the write timeout, or not at all, may time out in the
 block, so one `write_timeout` record for its tile is accepted even where the
 case lists none. Every response sent past the write timeout is printed with
 the writes of the same ID that wait behind it.
+At the end of a run the model prints the cycles in which it held read data
+while RREADY was low, and the longest run of them.
 
 A case can time whole-tile reads against the end of their tile's prefetch
 fill (`bdn_tb_fill_end.svh`). The first record read of a named tile in its job
@@ -129,6 +131,7 @@ the aperture's checker in `rtl/check`.
 | `timeout_stall` | A 256x96 NV12 frame, read timeout 400, whose six fills of luma row 0 get SLVERR at job start while the fault log's filter is still being cleared. The failed fills fill the tracker's fault queue and hold RREADY low until the log takes records again | The six `read_error` records and no other fault, every other tile read back correctly, `STALE_COUNT` 0 |
 | `timeout_long` | The same with read timeout 2000 | As above |
 | `timeout_short` | The same frame with read timeout 400 and no DRAM fault | No fault |
+| `timeout_rready` | A 256x96 NV12 frame and then a P010 frame read back in raster order with the codec's RREADY at 15 percent, read timeout 400 and no DRAM fault | No fault and no concealment. The slow codec does not back up the block's response buffer, since the DRAM RREADY drops for about ten single cycles per run, so the test shows that codec back-pressure alone times out no read. A timeout of 300 is too short for the DRAM model, which at job start answered reads up to 374 cycles with RREADY high after their address |
 | `abort_reads` | Abort once 32 DRAM reads are outstanding and a record write retry is pending, then a normal job | See the abort checks below |
 | `abort_switch` | Abort while a job drains with the next job armed, then a 10-bit job | Armed job dropped, see the abort checks below |
 | `abort_timeouts` | Abort with fills, misses and header row reads whose responses come just before and just after the read timeout | `STALE_COUNT` for the late ones, see the abort checks below |
