@@ -249,8 +249,10 @@ the header manager's four-line miss header buffer, which is still replaced in
 turn. A lookup that is still in flight when the beat arrives keeps the beat
 and uses it only if its own result comes back absent. A valid or faulted
 result wins, because the header cache may have learned in the meantime that
-the tile's header row read failed. No miss lookup goes out in the cycle the
-beat is written, because it would miss the line. A miss entry therefore reads its header line at most
+the tile's header row read failed. For the same reason, a failed beat of a
+header row read marks every entry of its line that has no header yet, and
+such an entry fails with cause 8 when it takes the line beat. No miss lookup
+goes out in the cycle the beat is written, because it would miss the line. A miss entry therefore reads its header line at most
 once per tile it holds, and a line is never read while another read of it for
 the miss buffer is out. As seen at the ports:
 

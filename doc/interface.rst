@@ -324,9 +324,10 @@ Cause  Name                  Found when
 A failed header read is not remembered once a later header row read of the
 same row passes (when the window reaches it), so a read of another tile of a
 failed miss header line can return its data after that tile's fault has been
-logged. In the same way, a missed tile whose header lookup came before a
-failing header row read of its row ended takes its header from a miss header
-read and returns its data, although the row's failure logs it.
+logged. In the same way, a missed tile whose header reached the miss buffer, by a
+lookup or a miss header read, before a failing header row read of its row
+ended returns its data, although the row's failure logs it. A missed tile
+whose header arrives after that failure is concealed.
 
 A record whose prefix disagrees with its header (the first record check of
 the tile format document) could be a corrupt record or a header with two

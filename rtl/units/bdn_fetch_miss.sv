@@ -96,6 +96,7 @@ module bdn_fetch_miss
   logic [MISS_ENTRIES-1:0][REFS_W-1:0] refs_q;
   logic [MISS_ENTRIES-1:0][MISS_W-1:0] owner_q;
   logic [MISS_ENTRIES-1:0] beat_held_q;
+  logic [MISS_ENTRIES-1:0] row_failed_q;
   logic [MISS_ENTRIES-1:0] beat_bad_q;
 
   // Request queue
@@ -142,6 +143,8 @@ module bdn_fetch_miss
   logic [MISS_ENTRIES-1:0] line_take;
   logic [MISS_ENTRIES-1:0] line_hold;
   logic [MISS_ENTRIES-1:0] line_late;
+  logic row_fail;
+  line_t row_fail_line;
 
   // Streams
   logic [DECOMPRESSORS-1:0] stream_valid;
@@ -302,6 +305,12 @@ module bdn_fetch_miss
       && tracker_event.kind == READ_MISS_HEADER;
   assign line_arrived = line_of(tracker_event.pos);
 
+  // A failed beat of a header row read fails its line for every entry that
+  // has no header yet, as a lookup after the failure would
+  assign row_fail = tracker_event_fire && tracker_event.kind == READ_HEADER_ROW
+      && tracker_event.beat_error;
+  assign row_fail_line = {tracker_event.pos.plane, tracker_event.pos.row, tracker_event.beat[2:0]};
+
   always_comb begin
     for (int header = 0; header < HEADERS; header++) begin
       line_checks[header] = header_check(tracker_event.data[HEADER_W*header+:HEADER_W],
@@ -326,15 +335,16 @@ module bdn_fetch_miss
   // Entry state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q     <= '{default: MISS_FREE};
-      pending_q   <= '0;
-      pos_q       <= '0;
-      header_q    <= '0;
-      cause_q     <= '{default: CAUSE_NONE};
-      refs_q      <= '0;
-      owner_q     <= '0;
-      beat_held_q <= '0;
-      beat_bad_q  <= '0;
+      state_q      <= '{default: MISS_FREE};
+      pending_q    <= '0;
+      pos_q        <= '0;
+      header_q     <= '0;
+      cause_q      <= '{default: CAUSE_NONE};
+      refs_q       <= '0;
+      owner_q      <= '0;
+      beat_held_q  <= '0;
+      beat_bad_q   <= '0;
+      row_failed_q <= '0;
     end else if (job_start) begin
       state_q   <= '{default: MISS_FREE};
       pending_q <= '0;
@@ -351,6 +361,15 @@ module bdn_fetch_miss
           refs = refs + 1'b1;
         end
         refs_q[e] <= refs;
+
+        if (allocate && alloc_entry == MISS_W'(e)) begin
+          row_failed_q[e] <= 1'b0;
+        end else if (row_fail && line_of(
+                pos_q[e]
+            ) == row_fail_line && (state_q[e] == MISS_LOOKUP || state_q[e] == MISS_HEADER_READ ||
+                                   state_q[e] == MISS_HEADER_WAIT)) begin
+          row_failed_q[e] <= 1'b1;
+        end
 
         if (allocate && alloc_entry == MISS_W'(e)) begin
           state_q[e] <= MISS_LOOKUP;
@@ -401,8 +420,9 @@ module bdn_fetch_miss
           logic [2:0] index;
           logic bad;
           index = pos_q[e].col[2:0];
-          bad   = tracker_event.beat_error || line_checks[index].faulted;
+          bad   = tracker_event.beat_error || row_failed_q[e] || line_checks[index].faulted;
           if (tracker_event.beat_error) cause_q[e] <= tracker_event.cause;
+          else if (row_failed_q[e]) cause_q[e] <= CAUSE_HEADER_READ;
           else if (line_checks[index].faulted) cause_q[e] <= line_checks[index].cause;
           else header_q[e] <= tracker_event.data[HEADER_W*index+:HEADER_W];
           if (line_hold[e]) begin

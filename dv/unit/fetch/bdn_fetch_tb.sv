@@ -2804,8 +2804,8 @@ module bdn_fetch_tb;
         if (cause == CAUSE_NONE && dispatch.source == SOURCE_CONCEAL) begin
           fail($sformatf("dispatch %0d concealed with cause %s", i, dispatch.cause.name()));
         end
-        // A miss whose header lookup came before its row's header row read
-        // failed takes its header from a miss header read and keeps its data
+        // A miss whose header reached the miss buffer before its row's header
+        // row read failed keeps its data
         if (cause == CAUSE_HEADER_READ && dispatch.source == SOURCE_MISS
             && dispatch.cause == CAUSE_NONE) begin
           header_row_misses++;
