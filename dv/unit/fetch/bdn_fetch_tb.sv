@@ -391,6 +391,7 @@ module bdn_fetch_tb;
   int request_limit = 0;
   int marked = 0;
   int header_row_misses = 0;
+  int lost_tile_misses = 0;
   int route_count = 0;
   tile_pos_t routed[$];
   int sent = 0;
@@ -2811,6 +2812,14 @@ module bdn_fetch_tb;
           header_row_misses++;
           cause = CAUSE_NONE;
         end
+        // A read of a burst's lost tile that missed instead of merging onto
+        // the fill that timed out reads its own record
+        if (cause == CAUSE_READ_TIMEOUT && dispatch.source == SOURCE_MISS
+            && dispatch.cause == CAUSE_NONE
+            && burst_lost_tile[dispatch.pos.plane][dispatch.pos.row][dispatch.pos.col]) begin
+          lost_tile_misses++;
+          cause = CAUSE_NONE;
+        end
         if (cause != CAUSE_NONE && (dispatch.source != SOURCE_CONCEAL || dispatch.cause != cause)) begin
           fail($sformatf(
                "dispatch %0d of faulted tile %0d/%0d/%0d: %s %s, expected %s",
@@ -2935,6 +2944,8 @@ module bdn_fetch_tb;
           dispatched.size(), ring, miss, conceal, shared, faults.size(), stale_count, cycle);
       if (header_row_misses != 0)
         $display("header row: %0d misses of a failed row kept their data", header_row_misses);
+      if (lost_tile_misses != 0)
+        $display("burst: %0d reads of a lost tile missed and kept their data", lost_tile_misses);
       if (!job_abort && (ring == 0 || miss == 0 || shared == 0))
         fail("a dispatch kind never occurred");
     end
