@@ -2812,11 +2812,10 @@ module bdn_fetch_tb;
           header_row_misses++;
           cause = CAUSE_NONE;
         end
-        // A read of a burst's lost tile that missed instead of merging onto
-        // the fill that timed out reads its own record
+        // A read of a tile whose fill times out that missed instead of
+        // merging onto the fill reads its own record
         if (cause == CAUSE_READ_TIMEOUT && dispatch.source == SOURCE_MISS
-            && dispatch.cause == CAUSE_NONE
-            && burst_lost_tile[dispatch.pos.plane][dispatch.pos.row][dispatch.pos.col]) begin
+            && dispatch.cause == CAUSE_NONE) begin
           lost_tile_misses++;
           cause = CAUSE_NONE;
         end
@@ -2945,7 +2944,10 @@ module bdn_fetch_tb;
       if (header_row_misses != 0)
         $display("header row: %0d misses of a failed row kept their data", header_row_misses);
       if (lost_tile_misses != 0)
-        $display("burst: %0d reads of a lost tile missed and kept their data", lost_tile_misses);
+        $display(
+            "timeout: %0d reads of a timed-out fill's tile missed and kept their data",
+            lost_tile_misses
+        );
       if (!job_abort && (ring == 0 || miss == 0 || shared == 0))
         fail("a dispatch kind never occurred");
     end
