@@ -75,9 +75,9 @@ Write path
 The aperture checks every write burst against the burst rules of the
 interface document and converts the codec's beats into tile transfers of 16
 samples each, eight per tile. P010 containers lose their low six bits here.
-A burst that breaks a rule is answered with SLVERR, and every tile it touched
-is sent down the same path as a one-transfer invalidation, so invalidations
-stay in order with the records of the same tile.
+A burst that breaks a rule is answered with SLVERR, and every target tile it
+touched is sent down the same path as a one-transfer invalidation, so
+invalidations stay in order with the records of the same tile.
 
 The compressor runs four row lanes. Each lane predicts, maps and Rice-codes
 one sample per clock, so a tile takes 32 cycles in the lanes and the next tile

@@ -128,7 +128,11 @@ its last tile sits in the compressor's input buffer. An illegal write that the
 job accepted (by the parity rule above) is answered with SLVERR after its last
 beat. Its data is dropped, each tile of the frame that it touched is
 invalidated through the header path and a ``partial_write`` fault is logged
-for the burst. A write whose strobes fail only in a later tile still answers
+for the burst. It names the tile at the burst's start address, with the target
+tag and the recovered bit clear. The tiles that an illegal write touched are
+the frame's tiles whose bytes its addresses cover, as its burst type, size and
+length give them. A write to the reference surface invalidates no tile.
+A write whose strobes fail only in a later tile still answers
 SLVERR, and the earlier tiles of the same burst are invalidated after their
 records, so the last header written for each is invalid.
 
@@ -238,7 +242,7 @@ ARREADY is also low in these cases, whatever the room:
 =============================================  ================================
 Case                                           ARREADY low until
 =============================================  ================================
-Internal reset                                 One cycle after it is released
+Reset                                          PREADY rises (see Registers)
 Bitmap clear at job start                      The 768-cycle sweep has ended
 Last two cycles of a job                       The job has completed
 Frame written, bit 25 differs from the active  The job completes (see Jobs)
@@ -296,8 +300,8 @@ A read of a tile that failed any check returns the job's concealment values
 with OKAY, or with SLVERR on every beat of that tile when ``conceal_slverr``
 is set. The beats carry the concealment values in both cases. Luma samples
 read back as ``conceal_y``. Chroma samples read back as ``conceal_cb`` in
-even columns and ``conceal_cr`` in odd columns. The other tiles of the same
-burst are not affected.
+even columns and ``conceal_cr`` in odd columns. An 8-bit job returns the low
+eight bits of each value. The other tiles of the same burst are not affected.
 
 The reference-side causes are found as follows:
 
@@ -320,6 +324,8 @@ Cause  Name                  Found when
                              frame, or a miss header read does, which faults
                              every tile of its header line in the frame
 =====  ====================  ===================================================
+
+A DRAM read fails when any of its beats carries SLVERR or DECERR.
 
 A failed header read is not remembered once a later header row read of the
 same row passes (when the window reaches it), so a read of another tile of a
@@ -370,8 +376,9 @@ recovered bit set, because the write is made once more, and the record of a
 second attempt that failed too has it clear. The tile's header is then written
 as invalid. A failed attempt of a header line write is logged with cause 11,
 whether it got an error response or timed out, at the position of the first
-tile of the line, with the recovered bit set in the same way. A write response
-that arrives after its write has timed out is ignored.
+tile whose header the line write carries, with the recovered bit set in the
+same way. A write response that arrives after its write has timed out is
+ignored.
 
 DRAM layout
 -----------
@@ -435,6 +442,8 @@ Any other response answers an earlier write and only lowers the count. Write
 responses may come in any order across IDs. A write that gets SLVERR, DECERR
 or no response within the write timeout is written once more, on a free ID if
 there is one.
+A write times out when its response has not been taken within
+``write_timeout`` cycles after its AW handshake.
 
 DRAM must answer every write within eight write timeouts of its address
 handshake or never, answer the writes of one ID in issue order, and send at
@@ -457,11 +466,13 @@ Registers
 
 Registers are 32 bits wide on the APB port. Every register reads zero after
 reset except ``ID``. Accesses take two cycles with no
-wait states, except that PREADY stays low until the block's internal reset has
-been released, three cycles after ``rst_n`` rises. An access started in that
-time completes once PREADY rises. An access to an unmapped offset, a write to a read-only register
-or a read of a write-only register completes with PSLVERR and has no effect.
-Write strobes are honoured per byte.
+wait states, except just after reset. PREADY, AWREADY and ARREADY rise
+together at the third rising clock edge after ``rst_n`` rises, and an APB
+access started before then completes once PREADY rises. An access to an
+unmapped offset, a write to a read-only register or a read of a write-only
+register completes with PSLVERR and has no effect.
+Write strobes are honoured per byte. PADDR bits 1:0 are ignored. Bits not
+listed read as zero and ignore writes.
 
 =======  =====================  ======  ==========================================
 Offset   Name                   Access  Fields
@@ -481,7 +492,8 @@ Offset   Name                   Access  Fields
 0x01C    ``FAULT_OVERFLOW``     RO      Fault records lost to a full log
 0x020    ``ECC_CORRECTED``      RO      Ring words corrected
 0x024    ``STALE_COUNT``        RO      Stale DRAM read responses dropped
-0x028    ``ILLEGAL_READS``      RO      Codec reads answered with SLVERR
+0x028    ``ILLEGAL_READS``      RO      Codec reads refused or illegal
+                                        (answered with zeros and SLVERR)
 0x02C    ``REFUSED_WRITES``     RO      Codec writes answered with SLVERR
 0x040    ``FORMAT``             RW      bit 0 ``depth10``, bit 1
                                         ``conceal_slverr``, bit 2
@@ -491,9 +503,11 @@ Offset   Name                   Access  Fields
 0x048    ``TAGS``               RW      bits 7:0 ``target_tag``, bits 15:8
                                         ``reference_tag``
 0x04C    ``WINDOW``             RW      bits 6:0 luma ``window_rows`` (1 to 64),
-                                        bits 14:8 luma ``trailing_rows``, bits
-                                        22:16 chroma ``window_rows`` (1 to 32),
-                                        bits 30:24 chroma ``trailing_rows``
+                                        bits 14:8 luma ``trailing_rows`` (0 to
+                                        ``window_rows`` - 1), bits 22:16 chroma
+                                        ``window_rows`` (1 to 32), bits 30:24
+                                        chroma ``trailing_rows`` (0 to
+                                        ``window_rows`` - 1)
 0x050    ``RING``               RW      bits 13:0 ``luma_sectors``, a multiple of
                                         4 from 64 to 8,128
 0x054    ``TIMEOUT``            RW      bits 15:0 ``read_timeout``, bits 31:16
@@ -509,7 +523,9 @@ Offset   Name                   Access  Fields
 0x078    ``REF_DATA_Y``         RW      As above
 0x07C    ``REF_DATA_C``         RW      As above
 0x0C0    Active copy            RO      0x0C0 to 0x0FC mirror 0x040 to 0x07C
-                                        for the active job
+                                        for the active job. It keeps the last
+                                        job's descriptor until the next job
+                                        starts.
 0x104    ``FAULT_COUNT``        RO      0x104 to 0x130, one per cause 1 to 12
                                         at ``0x100 + 4 * cause``
 0x140    ``SECTORS_WRITTEN``    RO      Sectors of record writes issued to DRAM
@@ -605,5 +621,7 @@ response, or a timeout). Once every DRAM access has ended, ``IRQ_STATUS.abort_do
 is set and ``STATUS`` reads idle. Faults found during the drain are logged as
 usual. An aborted job is not counted in ``JOB_COUNT``. The next job is
 written and armed as after reset.
+An arm written with the abort, or while it runs, is dropped.
+With no job active or armed, an abort only sets ``abort_done``.
 
 The interrupt is ``|(IRQ_STATUS & IRQ_MASK)``.

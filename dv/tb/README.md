@@ -277,7 +277,7 @@ list of the interface document for the rest).
 | `ecc_double` | Two bits of the record's first ring word flipped through the RAM model's `test_flip` once the fill has landed. The codec's read of the tile is held until then | 5 |
 | `write_error`, `write_drop`, `write_late` | First attempt of a record write answered with an error, dropped, or answered after 1.3 to 1.7 write timeouts | 9 or 10, recovered |
 | `write_fail` | Both attempts of a record write fail | Two records, the second not recovered, and an invalid header |
-| `header_write_error`, `header_write_drop`, `header_write_fail` | A header line write fails once, or twice | 11 at the first tile of the line, one record per failed attempt |
+| `header_write_error`, `header_write_drop`, `header_write_fail` | A header line write fails once, or twice | 11 at the first tile whose header the line write carries (the line's first tile), one record per failed attempt |
 
 Every fault record must match an expected one by tile, tag, cause and, for
 write faults, the recovered flag, and every expected record must arrive. The
