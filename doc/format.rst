@@ -188,7 +188,9 @@ A decompressor checks, in order:
 
 #. The prefix against the header. The lengths must match the mode (all zero
    for constant, all ``32 * d`` for raw, each 32 to ``32 * (16 + d)`` for
-   compressed) and imply the header's sector count.
+   compressed) and imply the header's sector count. Four lengths of
+   ``32 * d`` never agree with a compressed header, because a compressed
+   record is always shorter than the raw size.
 #. The CRC over the sectors that the prefix implies.
 #. After parsing, each substream's consumed length against its prefix length.
 

@@ -341,12 +341,11 @@ record (a length out of range, a zero length beside nonzero ones, or more
 sectors than a compressed record can have at the job's depth) is logged with
 cause 2 without a verify read. A length fault found after parsing, with a
 prefix that agrees with its header and a good CRC, is also logged with cause 2
-without a verify read. Such a record needs a corruption that the CRC misses,
-and its fault is known only at the end of the row that fails the check. The
-tile's beats leave as its rows are reconstructed, so the beats that left
-before that point carry the decoded samples with OKAY, and only the rest of
-the tile is concealed. During an abort, verify reads that have not been issued
-are not issued, and their faults are logged with cause 2.
+without a verify read. Its fault is known only at the end of the row that
+fails the check. The tile's beats leave as its rows are reconstructed, so the
+beats that left before that point carry the decoded samples with OKAY, and
+only the rest of the tile is concealed. During an abort, verify reads that
+have not been issued are not issued, and their faults are logged with cause 2.
 
 Every fault on the reference side (causes 1 to 8) is logged once per tile and
 job. Job control keeps one bit per reference tile, cleared with the

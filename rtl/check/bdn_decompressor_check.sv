@@ -268,8 +268,10 @@ module bdn_decompressor_check
     int unsigned depth;
     int unsigned size;
     int unsigned length;
+    logic raw_lengths;
     depth = wide ? 10 : 8;
-    size  = PREFIX_W;
+    size = PREFIX_W;
+    raw_lengths = 1'b1;
     for (int unsigned r = 0; r < TILE_ROWS; r++) begin
       length = record_field(bits, r * LENGTH_W, LENGTH_W);
       unique case (header.mode)
@@ -279,10 +281,13 @@ module bdn_decompressor_check
         if (length < TILE_COLS || length > TILE_COLS * (UNARY_MAX + depth)) return 1'b0;
         default: return 1'b0;
       endcase
+      if (length != TILE_COLS * depth) raw_lengths = 1'b0;
       size = size + length;
     end
+
+    // A compressed record is shorter than the raw size, so raw lengths disagree
     if (header.mode == MODE_COMPRESSED) begin
-      return (size + SECTOR_BITS - 1) / SECTOR_BITS == 32'(header.sectors);
+      return !raw_lengths && (size + SECTOR_BITS - 1) / SECTOR_BITS == 32'(header.sectors);
     end
     if (header.mode == MODE_RAW) return 32'(header.sectors) == (wide ? 6 : 5);
     return header.sectors == SECTORS_W'(1);

@@ -188,6 +188,7 @@ module bdn_decompressor_load
   logic [BIT_ADDR_W-1:0] total;
   logic lengths_ok;
   logic prefix_zero;
+  logic prefix_raw;
   logic prefix_range;
   tile_mode_e prefix_mode;
 
@@ -210,20 +211,23 @@ module bdn_decompressor_load
     raw_length = depth10 ? LENGTH_W'(COLS * DEPTH_WIDE) : LENGTH_W'(COLS * DEPTH_NARROW);
     max_length = depth10 ? LENGTH_W'(COLS * (ESCAPE + DEPTH_WIDE)) :
                            LENGTH_W'(COLS * (ESCAPE + DEPTH_NARROW));
-    lengths_ok = 1'b1;
     prefix_zero = 1'b1;
+    prefix_raw = 1'b1;
     prefix_range = 1'b1;
     for (int r = 0; r < ROWS; r++) begin
       prefix_zero  = prefix_zero && lengths[r] == '0;
+      prefix_raw   = prefix_raw && lengths[r] == raw_length;
       prefix_range = prefix_range && lengths[r] >= LENGTH_W'(COLS) && lengths[r] <= max_length;
-      unique case (prefix_mode)
-        MODE_CONSTANT: lengths_ok = lengths_ok && lengths[r] == '0;
-        MODE_RAW: lengths_ok = lengths_ok && lengths[r] == raw_length;
-        MODE_COMPRESSED:
-        lengths_ok = lengths_ok && lengths[r] >= LENGTH_W'(COLS) && lengths[r] <= max_length;
-        default: lengths_ok = 1'b0;
-      endcase
     end
+
+    // Raw lengths under a compressed header disagree, because a compressed
+    // record of the raw size is never written
+    unique case (prefix_mode)
+      MODE_CONSTANT: lengths_ok = prefix_zero;
+      MODE_RAW: lengths_ok = prefix_raw;
+      MODE_COMPRESSED: lengths_ok = prefix_range && !prefix_raw;
+      default: lengths_ok = 1'b0;
+    endcase
   end
 
   always_ff @(posedge clk) begin

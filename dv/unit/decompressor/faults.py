@@ -149,11 +149,16 @@ def directed(rng, depth):
         for bad in ([5] + lengths[1:], [0] + lengths[1:], [codec.TILE_COLS * (codec.UNARY_MAX + depth)] * 4):
             text.append(faulted(case, header, with_lengths(case, words, bad)))
 
-    # A raw record whose header says compressed, so the prefix agrees and parsing decides
-    case = stimulus.TileCase("verify", 0, 40, 63, depth, 0x6C, None)
-    samples, header, words = find_tile(rng, case, codec.MODE_RAW, raw)
-    case = stimulus.TileCase("verify", 0, 40, 63, depth, 0x6C, samples)
-    text.append(faulted(case, header ^ 0b11, words, MISS))
+    # A raw record whose header says compressed at the raw sector count. No
+    # compressed record has raw lengths, so the prefix disagrees, the tile is
+    # concealed before any parse and the raw sectors are read again. The
+    # expected values are written out from the record checks here.
+    for source, col in ((MISS, 63), (RING, 62)):
+        case = stimulus.TileCase("verify", 0, 40, col, depth, 0x6C, None)
+        samples, header, words = find_tile(rng, case, codec.MODE_RAW, raw)
+        case = stimulus.TileCase("verify", 0, 40, col, depth, 0x6C, samples)
+        text.append(entry(case, header ^ 0b11, codec.MODE_COMPRESSED, raw, words, samples, source,
+                          cause="CAUSE_LENGTH", outcome=CONCEALED, verify=raw))
     return text
 
 
