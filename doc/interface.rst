@@ -537,7 +537,9 @@ whether the log had room for them or not.
 Registers 0x040 to 0x07C form the shadow descriptor. Software writes it and
 then writes ``CTRL.arm``. The shadow becomes active at once when no job is
 running, or when the running job completes, and ``STATUS.armed`` clears when
-it does. Writing the shadow while it is armed changes the job that will start.
+it does. An arm of an idle block starts the job in the cycle of its access,
+so ``STATUS`` reads active from the next cycle. Writing the shadow while it
+is armed changes the job that will start.
 
 A ``FAULT_LOG`` word holds:
 
@@ -572,9 +574,12 @@ the moment the bitmap is full until the job completes. While it is set the
 aperture still serves accesses of the job's own parity, so the codec can
 repeat a rejected tile or rewrite one, and every such access keeps the job
 running until it has been written. Accesses of the other parity are held,
-because they belong to the next frame. If no shadow is armed when the job
-completes, the block becomes idle and the held and later codec accesses are
-answered with SLVERR.
+because they belong to the next frame. The held accesses are served by the
+next job when its ``CTRL.arm`` access completes no later than the cycle in
+which the running job completes, because that job then takes over at the
+completion. Otherwise the block becomes idle when the job completes, and the
+held accesses and every later codec access up to the next arm are answered
+with SLVERR.
 
 The codec must not issue any access of frame N+1 before it has received the
 response of every write of frame N. A held access blocks every later access
@@ -593,8 +598,10 @@ Writing ``CTRL.abort`` ends the active job and drops a job armed in the
 shadow, so ``STATUS.armed`` clears. While ``STATUS.aborting`` is set, new
 codec bursts are refused as described under Aperture. A read taken before the
 abort returns every tile either with its data and OKAY or with the
-concealment values and SLVERR on every beat. No new DRAM read is issued
-after the abort. A write taken before the abort is still compressed and
+concealment values and SLVERR on every beat. The abort takes effect in the
+cycle of the ``CTRL.abort`` access, and no DRAM read address is presented
+after that cycle unless it was already presented in it. A write taken before
+the abort is still compressed and
 answered, its record is written to DRAM and its header follows the record's
 OKAY as usual, so every tile in DRAM stays consistent with its header. No
 write is tried a second time. A failed attempt is logged with the recovered

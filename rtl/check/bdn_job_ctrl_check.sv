@@ -22,6 +22,12 @@ module bdn_job_ctrl_check
     input logic                          complete,
     input logic                          job_drain,
     input logic                          job_abort,
+    input logic                          armed,
+    input logic                          aborting,
+    input logic                          ctrl_arm,
+    input logic                          ctrl_abort,
+    input logic                          units_idle,
+    input logic                          abort_done,
     input logic      [3+DECOMPRESSORS:0] fault_valid,
     input logic      [3+DECOMPRESSORS:0] fault_ready,
     input logic      [              3:0] irq_status,
@@ -61,15 +67,23 @@ module bdn_job_ctrl_check
   a_start_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) job_start |=> !job_start);
   a_start_active :
-  assert property (@(posedge clk) disable iff (!rst_n) job_start |-> job_active);
+  assert property (@(posedge clk) disable iff (!rst_n) job_start |-> job_active && !armed);
+
+  // An arm that finds no job, or the running one completing, starts at once,
+  // so STATUS reads active from the next cycle
+  a_arm_starts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ctrl_arm && !job_abort && (!job_active || complete) |=> job_start);
+  a_start_armed :
+  assert property (@(posedge clk) disable iff (!rst_n) job_start |-> $past(armed || ctrl_arm));
   a_desc_stable :
   assert property (@(posedge clk) disable iff (!rst_n) job_active && !job_start |-> $stable(
       job_desc
   ));
   a_accept_active :
-  assert property (@(posedge clk) disable iff (!rst_n) job_apt_accept |-> job_active && !job_abort);
+  assert property (@(posedge clk) disable iff (!rst_n) job_apt_accept |-> job_active && !aborting);
   a_hold_active :
-  assert property (@(posedge clk) disable iff (!rst_n) job_apt_hold |-> job_active && !job_abort);
+  assert property (@(posedge clk) disable iff (!rst_n) job_apt_hold |-> job_active && !aborting);
   a_parity_stable :
   assert property (@(posedge clk) disable iff (!rst_n) job_active && !job_start |-> $stable(
       job_apt_parity
@@ -78,12 +92,12 @@ module bdn_job_ctrl_check
   assert property (@(posedge clk) disable iff (!rst_n) job_drain |-> job_active);
   a_sweep_holds :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   job_active && !job_abort && bitmap_sweeping |-> job_apt_hold && !job_apt_accept);
+                   job_active && !aborting && bitmap_sweeping |-> job_apt_hold && !job_apt_accept);
 
   // Next frame held once this one is written
   a_full_holds :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   job_active && !job_abort && bitmap_full |-> job_apt_hold);
+                   job_active && !aborting && bitmap_full |-> job_apt_hold);
 
   // No burst taken in the completing cycle or the one before
   a_closed_at_complete :
@@ -91,6 +105,27 @@ module bdn_job_ctrl_check
                    complete |-> !job_apt_accept && job_apt_hold && $past(
       !job_apt_accept && job_apt_hold
   ));
+
+  // Abort seen by the units from the CTRL write on
+  a_abort_early :
+  assert property (@(posedge clk) disable iff (!rst_n) job_abort == (aborting || ctrl_abort));
+
+  // The abort ends on two idle samples, both taken inside it. They are taken
+  // by a flop, as job control takes its own, so that an idle flag driven at
+  // the clock edge is seen the same way by both.
+  logic [1:0] abort_idle_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) abort_idle_q <= '0;
+    else abort_idle_q <= {abort_idle_q[0], aborting && units_idle};
+  end
+
+  a_abort_done_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   abort_done |-> aborting && abort_idle_q == 2'b11);
+  a_abort_done_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   abort_done |=> !job_active && !armed && !aborting);
 
   // Bitmap never counts past the frame
   a_count_bound :
@@ -138,6 +173,12 @@ bind bdn_job_ctrl bdn_job_ctrl_check u_job_ctrl_check (
     .complete       (complete),
     .job_drain      (job_drain),
     .job_abort      (job_abort),
+    .armed          (armed_q),
+    .aborting       (aborting_q),
+    .ctrl_arm       (ctrl_arm),
+    .ctrl_abort     (ctrl_abort),
+    .units_idle     (units_idle),
+    .abort_done     (abort_done),
     .fault_valid    (fault_valid),
     .fault_ready    (fault_ready),
     .irq_status     (u_regs.irq_status_q),

@@ -1,12 +1,13 @@
 // Job control and error log. An armed shadow descriptor becomes the active
-// job when no job runs, or in the cycle the running job completes, which is
-// when its written-tile bitmap is full and every unit has been idle for two
-// cycles. Each job carries a frame parity that the aperture compares with
-// address bit 25, so accesses of the next frame wait and late repeats of a
-// finished frame are refused. Abort stops new work and ends once every unit
-// is idle. Faults from all units are merged into one log that software pops
-// through FAULT_LOG, after a filter that keeps the first reference fault of
-// each tile in the job.
+// job when no job runs, in the cycle of the arm write itself, or in the cycle
+// the running job completes, which is when its written-tile bitmap is full and
+// every unit has been idle for two cycles. Each job carries a frame parity
+// that the aperture compares with address bit 25, so accesses of the next
+// frame wait and late repeats of a finished frame are refused. Abort stops new
+// work from the cycle of the CTRL write and ends once every unit has been idle
+// for two cycles inside it. Faults from all units are merged into one log that
+// software pops through FAULT_LOG, after a filter that keeps the first
+// reference fault of each tile in the job.
 
 module bdn_job_ctrl
   import bdn_pkg::*;
@@ -75,8 +76,10 @@ module bdn_job_ctrl
   logic start_q;
   job_desc_t active_desc_q;
   logic active_parity_q;
+  logic units_idle;
   logic [1:0] idle_q;
   logic settled;
+  logic [1:0] abort_age_q;
   logic closable;
   logic [1:0] closing_q;
   logic complete;
@@ -106,13 +109,12 @@ module bdn_job_ctrl
   logic log_dropped;
 
   // Completion needs every unit idle in two consecutive cycles
+  assign units_idle = apt_job_idle && cmp_job_idle && wre_job_idle && hdr_job_idle && fch_job_idle
+      && (&dcp_job_idle);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) idle_q <= '0;
-    else
-      idle_q <= {
-        idle_q[0],
-        apt_job_idle && cmp_job_idle && wre_job_idle && hdr_job_idle && fch_job_idle && (&dcp_job_idle)
-      };
+    else idle_q <= {idle_q[0], units_idle};
   end
 
   assign settled  = &idle_q;
@@ -127,9 +129,16 @@ module bdn_job_ctrl
     else closing_q <= {closing_q[0] && closable, closable};
   end
 
-  assign complete   = closable && closing_q[1];
-  assign abort_done = aborting_q && settled;
-  assign start_now  = armed_q && !aborting_q && !ctrl_abort && (!active_q || complete);
+  // An idle flag misses a request that is handed over in its own cycle, so
+  // the abort ends only on samples taken once it had reached every unit.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) abort_age_q <= '0;
+    else abort_age_q <= {abort_age_q[0] && aborting_q, aborting_q};
+  end
+
+  assign complete = closable && closing_q[1];
+  assign abort_done = aborting_q && settled && abort_age_q[1];
+  assign start_now = (armed_q || ctrl_arm) && !aborting_q && !ctrl_abort && (!active_q || complete);
 
   // Sequencing
   always_ff @(posedge clk or negedge rst_n) begin
@@ -149,8 +158,8 @@ module bdn_job_ctrl
         if (start_now) active_q <= 1'b1;
         else if (complete) active_q <= 1'b0;
 
-        if (ctrl_arm) armed_q <= 1'b1;
-        else if (start_now) armed_q <= 1'b0;
+        if (start_now) armed_q <= 1'b0;
+        else if (ctrl_arm) armed_q <= 1'b1;
 
         if (ctrl_abort) aborting_q <= 1'b1;
       end
@@ -171,7 +180,9 @@ module bdn_job_ctrl
   assign job_desc = active_desc_q;
   assign job_active = active_q;
   assign job_start = start_q;
-  assign job_abort = aborting_q;
+  // The units see the abort from the access cycle of the CTRL write, so no
+  // source hands a new DRAM request to its channel after that cycle
+  assign job_abort = aborting_q || ctrl_abort;
   assign job_drain = active_q && bitmap_full;
   assign job_apt_parity = active_parity_q;
 

@@ -184,6 +184,8 @@ module bdn_job_regs
   logic ready_q;
   logic error_q;
   logic fault_read_q;
+  logic ctrl_arm_q;
+  logic ctrl_abort_q;
   job_desc_t shadow_q;
   logic shadow_parity_q;
   logic [IRQ_BITS-1:0] irq_status_q;
@@ -288,10 +290,14 @@ module bdn_job_regs
       read_data_q <= '0;
       error_q <= 1'b0;
       fault_read_q <= 1'b0;
+      ctrl_arm_q <= 1'b0;
+      ctrl_abort_q <= 1'b0;
     end else if (setup) begin
       read_data_q <= pwrite ? '0 : read_word;
       error_q <= pwrite ? !writable : !readable;
       fault_read_q <= !pwrite && (index == REG_FAULT_LOG) && log_valid;
+      ctrl_arm_q <= pwrite && (index == REG_CTRL) && pstrb[0] && pwdata[0];
+      ctrl_abort_q <= pwrite && (index == REG_CTRL) && pstrb[0] && pwdata[1];
     end
   end
 
@@ -316,8 +322,10 @@ module bdn_job_regs
   assign merged_word = (desc_word(
       shadow_q, shadow_parity_q, desc_index
   ) & ~strobe_mask) | (pwdata & strobe_mask);
-  assign ctrl_arm = write_fire && (index == REG_CTRL) && pstrb[0] && pwdata[0];
-  assign ctrl_abort = write_fire && (index == REG_CTRL) && pstrb[0] && pwdata[1];
+  // CTRL is decoded in the setup phase. The arm and the abort reach the units
+  // in the access cycle, so only PSEL and PENABLE stay on their path.
+  assign ctrl_arm = access && ctrl_arm_q;
+  assign ctrl_abort = access && ctrl_abort_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
