@@ -158,6 +158,24 @@ class RecordLayoutTest(unittest.TestCase):
                 self.assertEqual((record >> (64 + i * depth)) & ((1 << depth) - 1), value)
             self.assertEqual(record >> (64 + 128 * depth), 0)
 
+    def test_raw_under_compressed_header(self):
+        # A raw prefix disagrees with a compressed header, and the verify
+        # read's CRC passes, so the header is blamed
+        bases = (dram.PlaneBases(0x1000, 0x10000), dram.PlaneBases(0x2000, 0x20000))
+        rng = np.random.default_rng(11)
+        for depth in (8, 10):
+            image = dram.DramImage()
+            s = rng.integers(0, 1 << depth, (4, 32))
+            header, words, mode, sectors = codec.encode_tile(s, 0, 2, 3, 0x45, depth)
+            self.assertEqual(mode, codec.MODE_RAW)
+            flipped = header ^ 3
+            self.assertEqual(codec.parse_header(flipped)["mode"], codec.MODE_COMPRESSED)
+            self.assertIsNone(codec.check_header(flipped, 0x45, depth))
+            samples, cause = codec.decode_tile(flipped, words, 0, 2, 3, 0x45, depth)
+            self.assertEqual((samples, cause), (None, "CAUSE_LENGTH"))
+            dram.write_record(image, bases[0], 2, 3, flipped, words)
+            self.assertEqual(dram.logged_cause(image, bases, 0, 2, 3, 0x45, depth), "CAUSE_HEADER")
+
     def test_compressed_padding_and_lengths(self):
         for case in stimulus.random_cases(200, 21):
             header, words, mode, sectors = round_trip(self, case)

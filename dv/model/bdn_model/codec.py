@@ -374,6 +374,10 @@ def prefix_lengths(record):
     return [(record >> (LENGTH_BITS * r)) & 0xFFF for r in range(TILE_ROWS)]
 
 
+def is_raw_prefix(lengths, depth):
+    return all(length == TILE_COLS * depth for length in lengths)
+
+
 def _check_samples(samples, depth):
     s = np.asarray(samples, dtype=np.int64).reshape(TILE_ROWS, TILE_COLS)
     if s.min() < 0 or s.max() >= (1 << depth):
@@ -504,10 +508,13 @@ def decode_tile(header, words, plane, row, col, ref_tag, depth, params=None, hea
         ok = all(length == 0 for length in lengths)
         implied = 1
     elif mode == MODE_RAW:
-        ok = all(length == TILE_COLS * depth for length in lengths)
+        ok = is_raw_prefix(lengths, depth)
         implied = raw_sectors(depth)
     else:
+        # Four lengths of 32 * d are a raw prefix, never a compressed one,
+        # because a compressed record is always smaller than the raw size
         ok = all(TILE_COLS <= length <= TILE_COLS * (UNARY_MAX + depth) for length in lengths)
+        ok &= not is_raw_prefix(lengths, depth)
         implied = record_sectors(PREFIX_BITS + sum(lengths))
     if not ok or implied != h["sectors"]:
         return None, "CAUSE_LENGTH"

@@ -84,6 +84,14 @@ def apply(image, bases, entry, tag, depth):
             if try_header(image, bases, plane, row, col, tag, depth, changed, "CAUSE_LENGTH", "CAUSE_HEADER"):
                 return "CAUSE_HEADER"
         raise ValueError(f"no parity-keeping {entry[4]} flip for tile {plane}/{row}/{col}")
+    elif kind == "raw_mode":
+        # Both mode bits of a raw record's header, so it reads as compressed
+        # with the raw sector count and the parity kept
+        if header & 3 != codec.MODE_RAW:
+            raise ValueError(f"tile {plane}/{row}/{col} is not stored raw")
+        if not try_header(image, bases, plane, row, col, tag, depth, header ^ 3, "CAUSE_LENGTH", "CAUSE_HEADER"):
+            raise ValueError(f"raw mode flip of tile {plane}/{row}/{col} is not a header fault")
+        return "CAUSE_HEADER"
     elif kind == "header_parity":
         write_header(image, bases[plane], row, col, header ^ (1 << PARITY_BIT))
         expected = ("CAUSE_HEADER", "CAUSE_HEADER")

@@ -134,6 +134,8 @@ def prefix_sectors(record, depth):
     lengths = codec.prefix_lengths(record)
     if all(length == 0 for length in lengths):
         return 1
+    if codec.is_raw_prefix(lengths, depth):
+        return codec.raw_sectors(depth)
     if all(codec.TILE_COLS <= length <= codec.TILE_COLS * (codec.UNARY_MAX + depth) for length in lengths):
         sectors = codec.record_sectors(codec.PREFIX_BITS + sum(lengths))
         return sectors if sectors <= codec.max_compressed_sectors(depth) else None
