@@ -283,7 +283,7 @@ def rule_address(kind, bases, row, col):
     """DRAM address a rule matches: a record slot (R, W, E), a header row read
     (RH), the header line of a miss header read or a header line write (RM,
     WH)."""
-    if kind in ("R", "W", "E", "WT"):
+    if kind in ("R", "W", "E", "WT", "WA"):
         return dram.slot_address(bases, row, col)
     if kind == "RH":
         return dram.header_address(bases, row, 0)
@@ -349,11 +349,15 @@ def directed_lines(job, index, folder, traffic, seed, previous):
         plane, row, col = rule["tile"]
         bases = target_bases if rule["kind"][0] == "W" else reference_bases
         address = rule_address(rule["kind"], bases[plane], row, col)
-        kind = "WT" if rule["kind"] == "WT" else rule["kind"][0]
+        kind = rule["kind"] if rule["kind"] in ("WT", "WA") else rule["kind"][0]
         lines.append("dram_rule {} {:x} {} {} {}".format(kind, address, rule.get("nth", 1),
                                                         rule.get("resp", 0), rule["latency"]))
         write_timeout = job.get("timeouts", [4000, 4000])[1]
-        if rule["kind"] == "W" and (rule.get("resp", 0) != 0 or rule["latency"] > write_timeout):
+        # DRAM answers a write within eight write timeouts of the job that
+        # issued it, or never
+        if rule["kind"] == "WA" and rule.get("resp", 0) >= 0 and rule["latency"] >= 8 * write_timeout:
+            raise ValueError(f"WA rule latency {rule['latency']} reaches eight write timeouts of {write_timeout}")
+        if rule["kind"] in ("W", "WA") and (rule.get("resp", 0) != 0 or rule["latency"] > write_timeout):
             attempts.setdefault((plane, row, col), set()).add(rule.get("nth", 1))
         # A rule with an expected cause faults its tile. A failed header
         # row read faults every tile of the row in the frame, and a failed
@@ -518,7 +522,7 @@ def tiering_entry(job, index, folder, previous, out):
         "reference_image": reference_image,
         "target_image": expect_file(job, folder),
         "exact_writes": job.get("exact_writes", "edits" not in job and
-                                not any(r["kind"] == "W" for r in job.get("dram_rules", []))),
+                                not any(r["kind"] in ("W", "WA") for r in job.get("dram_rules", []))),
         "faulted": sorted(faulted),
         "hit_latency": job.get("check_hit_latency"),
         "settle_expect": job.get("settle_expect", []),

@@ -3,7 +3,8 @@
 // A DRAM transaction that gets a chosen response and latency, picked by
 // kind (W or R), address and the how-many-th access of that address it is
 // (0 for every access). A negative response drops the transaction, so it is
-// never answered.
+// never answered. The latency of a W rule counts from the write's last data
+// beat, that of a WA rule from its address handshake.
 typedef struct {
   string  kind;
   longint addr;
@@ -23,6 +24,7 @@ class bdn_tb_dram_txn;
   bit     [1:0] resp;
   bit           drop;
   bit           late_taken;
+  int           write_timeout;
 endclass
 
 typedef struct {
@@ -57,9 +59,15 @@ class bdn_tb_dram;
   int                                         late_responses;
   int                                         overlap_errors;
 
+  // Write IDs: the write timeout of the job last armed on each target
+  // buffer and of the one before, and the writes that were never answered
+  int                                         buffer_timeouts[longint]           [$];
+  bdn_tb_dram_txn                             dropped_writes                 [$];
+  int                                         id_errors;
+
   // Write ID traps (rule kind WT, see trap_write), one state per rule, and
   // the write timeouts within which DRAM answers a write or never does
-  int                                         write_reuse_periods                 = 8;
+  int                                         write_reuse_periods                     = 8;
   int                                         trap_state[int];
   bdn_tb_dram_txn                             trap_held[int];
   longint                                     required_late                  [$];
@@ -135,6 +143,7 @@ class bdn_tb_dram;
     write_timeout = 0;
     late_responses = 0;
     overlap_errors = 0;
+    id_errors = 0;
     fill_end = null;
     reset();
   endfunction
@@ -145,6 +154,7 @@ class bdn_tb_dram;
     w_beats.delete();
     b_pending.delete();
     r_pending.delete();
+    dropped_writes.delete();
     b_busy = 1'b0;
     b_current = null;
     r_busy = 1'b0;
@@ -189,7 +199,7 @@ class bdn_tb_dram;
     foreach (rules[i]) begin
       if (rules[i].kind == kind && rules[i].addr == txn.addr &&
           (rules[i].nth == count || rules[i].nth == 0)) begin
-        txn.ready = now + longint'(rules[i].latency);
+        txn.ready = (kind == "WA" ? txn.issued : now) + longint'(rules[i].latency);
         txn.resp  = 2'(rules[i].resp);
         txn.drop  = rules[i].resp < 0;
         $display("[tb] dram: %s %010h access %0d gets resp %0d after %0d cycles (cycle %0d)", kind,
@@ -207,6 +217,10 @@ class bdn_tb_dram;
     header_bases.push_back(header_base);
     data_bases.push_back(data_base);
     if (timeout > 0 && (write_timeout == 0 || timeout < write_timeout)) write_timeout = timeout;
+    if (timeout > 0) begin
+      buffer_timeouts[header_base].push_back(timeout);
+      buffer_timeouts[data_base].push_back(timeout);
+    end
     busy = b_busy && b_current != null && in_span(b_current.addr, data_base);
     foreach (b_pending[i]) if (in_span(b_pending[i].addr, data_base)) busy = 1'b1;
     foreach (aw_queue[i]) if (in_span(aw_queue[i].addr, data_base)) busy = 1'b1;
@@ -221,6 +235,61 @@ class bdn_tb_dram;
 
   function bit in_span(longint addr, longint data_base);
     return addr >= data_base && addr < data_base + 512 * 16384;
+  endfunction
+
+  // Write timeout of the job that issues a write to addr. Two jobs armed in
+  // a row on one buffer can both write it, so the shorter of their timeouts
+  // is taken.
+  function int issuer_timeout(longint addr);
+    int timeout;
+    timeout = 0;
+    foreach (buffer_timeouts[base]) begin
+      int count;
+      if (addr < base || addr >= base + (is_record_slot(base) ? 512 * 16384 : 512 * 128)) continue;
+      count   = buffer_timeouts[base].size();
+      timeout = buffer_timeouts[base][count-1];
+      if (count > 1 && buffer_timeouts[base][count-2] < timeout)
+        timeout = buffer_timeouts[base][count-2];
+    end
+    return timeout;
+  endfunction
+
+  // A write may only go out on an ID that is owed nothing, unless every ID
+  // is owed a write. A write is owed until its response or until eight write
+  // timeouts of the job that issued it have passed since its address. The
+  // block may hold an ID for one more timeout, so every ID counts as owed
+  // for the exemption until then.
+  function void check_id(bdn_tb_dram_txn txn);
+    bdn_tb_dram_txn open    [$];
+    bit             held_ids[int];
+    for (int i = dropped_writes.size() - 1; i >= 0; i--)
+    if (now - dropped_writes[i].issued > (longint'(write_reuse_periods) + 1) * longint'(dropped_writes[i].write_timeout) + 16)
+      dropped_writes.delete(i);
+    open = dropped_writes;
+    foreach (aw_queue[i]) if (aw_queue[i] != txn) open.push_back(aw_queue[i]);
+    foreach (b_pending[i]) open.push_back(b_pending[i]);
+    if (b_busy && b_current != null) open.push_back(b_current);
+    foreach (open[i])
+    if (open[i].write_timeout > 0 &&
+        now - open[i].issued <= (longint'(write_reuse_periods) + 1) * longint'(open[i].write_timeout) + 16)
+      held_ids[open[i].id] = 1'b1;
+    if (held_ids.size() == 64) return;
+    foreach (open[i]) begin
+      if (open[i].id != txn.id || open[i].write_timeout == 0) continue;
+      if (now - open[i].issued >= longint'(write_reuse_periods) * longint'(open[i].write_timeout))
+        continue;
+      id_errors++;
+      error($sformatf(
+            "write at %010h issued on id %0d at cycle %0d, which still owes the write at %010h issued at cycle %0d (write timeout %0d, %0s)",
+            txn.addr,
+            txn.id,
+            now,
+            open[i].addr,
+            open[i].issued,
+            open[i].write_timeout,
+            open[i].drop ? "never answered" : "unanswered"
+            ));
+    end
   endfunction
 
   // A second write of a slot must wait for the first one's response, unless
@@ -438,8 +507,10 @@ class bdn_tb_dram;
       txn.len = int'(vif.awlen);
       txn.beats_done = 0;
       txn.issued = now;
+      txn.write_timeout = issuer_timeout(txn.addr);
       check_burst("AW", txn.id, txn.addr, txn.len, int'(vif.awsize), int'(vif.awburst));
       if (is_record_slot(txn.addr)) check_overlap(txn);
+      check_id(txn);
       aw_queue.push_back(txn);
       write_bursts++;
     end
@@ -480,8 +551,11 @@ class bdn_tb_dram;
         if (write_bursts_at.exists(txn.addr)) write_bursts_at[txn.addr]++;
         else write_bursts_at[txn.addr] = 1;
         apply_rules("W", txn, write_bursts_at[txn.addr]);
+        apply_rules("WA", txn, write_bursts_at[txn.addr]);
         trap_write(txn, write_bursts_at[txn.addr]);
         if (txn.drop || (write_drop_pct > 0 && rng.percent(write_drop_pct))) begin
+          txn.drop = 1'b1;
+          dropped_writes.push_back(txn);
           dropped++;
           note_response(txn, 1'b1);
         end else b_pending.push_back(txn);

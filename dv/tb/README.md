@@ -52,7 +52,12 @@ slots of a target buffer forget their earlier OKAYs when a job that writes the
 buffer is armed (unless a write to the buffer is still in flight then, which
 the log notes). A record write of a slot whose earlier write is unanswered
 and still inside the write timeout is an error, because the second write of a
-tile must wait for the first one's response.
+tile must wait for the first one's response. A write issued on an ID that
+still owes an earlier write is an error too, unless every ID owes one. A
+write is owed until its response comes, or until eight write timeouts of the
+job that issued it have passed since its address, whatever the timeout of the
+job running then. The model takes that timeout from the write's target
+buffer, as the shorter of the last two jobs armed on it.
 
 Responses of one ID keep their order, so a response that is held back holds
 every later write of the same ID behind it, as AXI requires. A write that the
@@ -160,6 +165,10 @@ the aperture's checker in `rtl/check`.
 | `ecc_paced_reads` | One bit flipped in every ring word once the whole 8-bit reference is in the ring, then every tile read once as single-tile reads, one every eight cycles. Both decompressors keep up at close to 16 samples per clock, so the five-sector records load 1.25 corrected words per cycle | Every read a ring hit, `ECC_CORRECTED` equal to the words of the loaded records. The ring checker's `c_corrected_backlog` shows that the corrected words got 1,023 ahead of a drain of one per cycle |
 | `perf_p010` | 1920x1088 P010 frame written at full rate, then read back at full rate | At least 3.8 samples per clock compressing and 7.2 decompressing |
 | `perf_nv12` | 1920x1088 NV12 frame written at full rate, then read back at full rate in raster order in bursts of 32 tiles (32 and 28 per tile row) | The same rates as `perf_p010`. The specification states its targets for a P010 frame, and we hold the 8-bit frame to them as well |
+| `raw_mode_flip` | Raw reference records (5 or 6 sectors, lengths of 32 x d) whose two header mode bits are flipped to compressed with the parity kept, eight tiles per job, read through the miss buffer below 4-row and 2-row windows and from the ring, at 8 and 10 bits with concealment and with SLVERR | A header fault for each tile, and concealment (or SLVERR) on every beat of it |
+| `write_timeout_change` | A 2x2 job with a write timeout of 500 whose first record writes are answered 3,960 cycles after their address, so that every record is written again, then an 8x4 job with a write timeout of 100 armed behind it, whose writes DRAM answers at once while the old answers are still due | No write on an ID that owes a write of the first job, every header after its own data's OKAY, one recovered `write_timeout` record per tile of the first job, both DRAM images |
+| `write_timeout_drop` | The same with the first record writes never answered | As above |
+| `abort_retry_wait` | An 8-bit frame 16 tiles wide written in whole tile rows while DRAM takes a write address about one cycle in a hundred, so that record writes queue in the block. The first record write of luma tile 0/4 gets SLVERR and `CTRL.abort` is written so that its access completes two cycles after the response, then a normal job | No record write of the tile after the abort access and only one in all, its records with cause 9 recovered and then not recovered, no other fault, its header invalid, and the abort checks below |
 | `campaign_ci` | 300 injected faults over 8 jobs (see Fault campaign) | Every fault record, the read data of every reference tile, the target images, `FAULT_COUNT`, `STALE_COUNT` |
 | `detection_ci` | 1,000 corruptions of 4 to 16 record bits over 7 jobs | The same, and the detection figure |
 | `campaign`, `detection` | The full runs of `make campaign`: 5,000 faults over 125 jobs and 10,000 trials over 70 jobs | As above |
@@ -195,12 +204,15 @@ model:
 | `faults` | Expected fault records as plane, row, first and last column, cause and recovered flag (-1 for either). Rejected bursts add their `partial_write` record themselves |
 | `conceal_tiles` | Reference tiles that read back as the concealment values |
 | `check_write_counts` | Compare the number of record writes per slot with the plan |
-| `corrupt` | Changes to the preloaded reference, each `[kind, plane, row, col]`: `crc`, `length` (two prefix length bits, or a prefix that fits no mode with `"illegal"`), `header_swap` with `"mode"` or `"sectors"` (two flipped bits that keep the parity), `header_parity`, `header_reserved`, `header_tag`, `header_invalid` and `header_mismatch`. The model picks the bits, moves to the next column when a tile's record does not allow the change, and adds the expected fault and the concealed read |
+| `corrupt` | Changes to the preloaded reference, each `[kind, plane, row, col]`: `crc`, `length` (two prefix length bits, or a prefix that fits no mode with `"illegal"`), `header_swap` with `"mode"` or `"sectors"` (two flipped bits that keep the parity), `raw_mode` (both mode bits of a raw record's header, so that it reads as compressed), `header_parity`, `header_reserved`, `header_tag`, `header_invalid` and `header_mismatch`. The model picks the bits, moves to the next column when a tile's record does not allow the change, and adds the expected fault and the concealed read |
 | `read_plan` | Explicit read bursts `[plane, row, col, tiles, wait_before, wait_idle]`, with `["raster", skipped tiles]` for whole rows in raster order; used with `read_pattern` `plan` |
 
 A DRAM rule can also name a header row read (`RH`), the header line of a
 miss header read or a header line write (`RM`, `WH`) or a read to send twice
-(`E`, see `stale_response`), and `nth` 0 matches every access. A `WT` rule
+(`E`, see `stale_response`), and `nth` 0 matches every access. The latency
+of a `W` rule counts from the write's last data beat and that of a `WA` rule
+from its address handshake. A `WA` latency must stay below eight write
+timeouts of its job. A `WT` rule
 holds a late write response on a target slot: the slot's nth record write is
 answered with the rule's response at the rule's latency after its address. The
 latency must lie above two write timeouts and at most seven, inside the eight
@@ -218,8 +230,10 @@ instead of the plain job loop (`abort`, `abort_switch`, `registers`,
 `counters`, `backlog`, `stale`, `parity`, `shadow_rewrite`, `log_race`, and in
 `bdn_tb_extra.svh` `once_irq`, `apb_reset` and `ecc_sweep`, and in
 `bdn_tb_verify_fill.svh` `verify_fill`, whose numbers are the offsets of the
-reads after each fill's last beat, and in `bdn_tb_verify_ahead.svh`
-`verify_ahead`, whose numbers are the waits before the first later read),
+reads after each fill's last beat, in `bdn_tb_verify_ahead.svh`
+`verify_ahead`, whose numbers are the waits before the first later read, and
+in `bdn_tb_port_defects.svh` `abort_retry_wait`, whose numbers are the plane,
+row and column of the failed tile),
 with `scenario_args` as its numbers. The
 abort checks are: the reads outstanding at the abort return each tile whole
 with OKAY or as concealment with SLVERR, a read and a write presented after
