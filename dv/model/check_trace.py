@@ -63,10 +63,13 @@ def read_image(path):
 
 
 def decode_faults(image, bases, sectors, reference_tag, depth):
-    """Tiles whose record the block faults, and the verify read length of
-    the ones whose prefix disagrees with a valid header."""
+    """Tiles whose record the block faults, the verify read length of the
+    ones whose prefix disagrees with a valid header, and the tiles whose
+    verify read has the header's own length (a raw prefix under a compressed
+    header), which the trace cannot tell from a record read."""
     faulted = set()
     verify = {}
+    alike = set()
     for tile, count in sectors.items():
         if count is None:
             continue
@@ -75,9 +78,15 @@ def decode_faults(image, bases, sectors, reference_tag, depth):
             faulted.add(tile)
         first = int.from_bytes(image.read(dram.slot_address(bases[plane], row, col), dram.WORD_BYTES), "little")
         implied = dram.prefix_sectors(first, depth)
-        if implied is not None and implied != count:
+        header, words = dram.read_record(image, bases[plane], row, col)
+        samples, cause = codec.decode_tile(header, words, plane, row, col, reference_tag, depth)
+        if implied is None or samples is not None or cause != "CAUSE_LENGTH":
+            continue
+        if implied != count:
             verify[tile] = implied
-    return faulted, verify
+        else:
+            alike.add(tile)
+    return faulted, verify, alike
 
 
 def load_spec(entry):
@@ -93,7 +102,9 @@ def load_spec(entry):
                          if h and codec.parse_header(h)["mode"] != codec.MODE_INVALID)
     faulted = {tuple(tile) for tile in entry["faulted"]} | unknown
     image = read_image(entry["reference_image"])
-    decoded, verify = decode_faults(image, reference_bases, sectors, entry["reference_tag"], entry["depth"])
+    decoded, verify, alike = decode_faults(image, reference_bases, sectors, entry["reference_tag"], entry["depth"])
+    # Their reads are left unchecked, as those of a listed fault
+    faulted |= alike
     return readtrace.JobSpec(entry["index"], entry["depth"], width, height, tuple(entry["window"]),
                              entry["luma_sectors"], tuple(entry["reference_bases"]), tuple(entry["target_bases"]),
                              sectors, target_sectors, entry["exact_writes"], faulted,
