@@ -146,12 +146,13 @@ Second review
      - Each write ID counts the writes still owed a response, and a response
        is taken for a write only when it is the only write owed on its ID. A
        new write takes an ID with nothing owed, and an ID returns to the pool
-       eight write timeouts after its newest write, the bound within which
-       DRAM must answer. An entry is not reused until every attempt has
-       answered or one more timeout period has passed.
+       no earlier than eight write timeouts of the job that issued its newest
+       write, the bound within which DRAM must answer. An entry is not reused
+       until every attempt has answered or one more timeout period has
+       passed.
      - ``late_write_response``, ``late_write_reuse``, write engine bench
-       ``late_s7``, ``held_reuse_s15``, ``drops_many_s16``, full proof of the
-       write engine
+       ``late_s7``, ``held_reuse_s15``, ``drops_many_s16``,
+       ``late_reuse_s21``, full proof of the write engine
    * - S3
      - A verify read ends after the window has moved on and its row slot holds
        a new row, so the fault mark lands on a good tile.

@@ -436,21 +436,26 @@ responses may come in any order across IDs. A write that gets SLVERR, DECERR
 or no response within the write timeout is written once more, on a free ID if
 there is one.
 
-DRAM must answer every write within eight write timeouts of its address
-handshake or never, answer the writes of one ID in issue order, and send at
-most one response per write. Under these rules a header reaches DRAM only
-after an OKAY of its tile's data write. A later response is outside these
-rules, and it may be taken for a newer write on the same ID.
+DRAM must answer every write within eight write timeouts of the job that
+issued it, counted from its address handshake, or never. It must also answer
+the writes of one ID in issue order and send at most one response per write.
+Under these rules a header reaches DRAM only after an OKAY of its tile's data
+write. A later response is outside these rules, and it may be taken for a
+newer write on the same ID.
 
 An ID whose newest write has been out that long is owed nothing more, so its
 count returns to zero and the ID goes back to the pool. The engine keeps one
-age per ID that advances once per period of the running job's write timeout,
-so the ID comes back within one more write timeout. A dropped response
-therefore holds its ID only that long. When every ID has a write owed, the
-next write takes one of them in turn, and it then fails by timeout unless the
-writes ahead of it are answered first. A count goes no higher than three, and
-a write on an ID at three can only time out. A reset of the block must also
-end the writes outstanding in DRAM, because the counts start again at zero.
+age per ID that advances once per period of a shared timer, and the ID comes
+back within one more period. The period is the running job's write timeout,
+but it is not shortened while any ID has a write owed. After a job with a
+write timeout of 500 cycles, for example, a job with 100 cycles still ages the
+IDs in periods of 500 until a cycle comes in which no write is owed. A dropped
+response therefore holds its ID for nine periods at most. When every ID has a
+write owed, the next write takes one of them in turn, and it then fails by
+timeout unless the writes ahead of it are answered first. A count goes no
+higher than three, and a write on an ID at three can only time out. A reset of
+the block must also end the writes outstanding in DRAM, because the counts
+start again at zero.
 
 Registers
 ---------
@@ -599,7 +604,11 @@ answered, its record is written to DRAM and its header follows the record's
 OKAY as usual, so every tile in DRAM stays consistent with its header. No
 write is tried a second time. A failed attempt is logged with the recovered
 bit clear (a first attempt whose retry was still waiting gets its second
-record then), and the tile's header is written as invalid. DRAM reads and
+record then, with the cause of the first), and the tile's header is written
+as invalid. A retry whose AWVALID is already high in the cycle of the
+``CTRL.abort`` access completes its handshake, and its response is taken as
+usual. A header line write whose retry is stopped gets its second record of
+cause 11 in the same way, and the line is not written again. DRAM reads and
 writes that have been issued are left to end (with their last beat or
 response, or a timeout). Once every DRAM access has ended, ``IRQ_STATUS.abort_done``
 is set and ``STATUS`` reads idle. Faults found during the drain are logged as

@@ -11,6 +11,8 @@ module bdn_write_engine_check
     input logic                            clk,
     input logic                            rst_n,
     input logic          [  TIMEOUT_W-1:0] write_timeout,
+    input logic                            job_abort,
+    input logic                            aw_load_retry,
     input logic                            wre_hdr_valid,
     input data_ack_t                       wre_hdr_ack,
     input logic                            hdr_wre_ready,
@@ -122,9 +124,10 @@ module bdn_write_engine_check
   assert property (@(posedge clk) disable iff (!rst_n) !burst_mismatch_q);
 
   // Writes owed a response per ID in AW order. DRAM answers the writes of
-  // one ID in that order, and a write not answered within REUSE_PERIODS write
-  // timeouts never is, so a response answers the oldest write of its ID that
-  // is still inside that window, whatever the design makes of it.
+  // one ID in that order, and a write not answered within REUSE_PERIODS of
+  // the write timeouts at its AW handshake never is, so a response answers
+  // the oldest write of its ID that is still inside that window, whatever the
+  // design makes of it.
   typedef struct {
     logic      record;
     tile_pos_t pos;
@@ -253,6 +256,10 @@ module bdn_write_engine_check
   assert property (@(posedge clk) !rst_n && reset_held_q |-> !m_axi_awvalid && !m_axi_wvalid && !wre_hdr_valid
                                               && !wre_job_fault_valid && !wre_hdr_done_valid);
 
+  // No retry enters the AW stage once the abort is seen
+  assert_abort_no_retry :
+  assert property (@(posedge clk) disable iff (!rst_n) job_abort |-> !aw_load_retry);
+
   assert_fault_cause :
   assert property (@(posedge clk) disable iff (!rst_n)
                    wre_job_fault_valid |-> wre_job_fault.cause inside
@@ -266,6 +273,8 @@ bind bdn_write_engine bdn_write_engine_check #(
     .clk                (clk),
     .rst_n              (rst_n),
     .write_timeout      (job_desc.write_timeout),
+    .job_abort          (job_abort),
+    .aw_load_retry      (aw_load && track_retry[pick_index_q]),
     .wre_hdr_valid      (wre_hdr_valid),
     .wre_hdr_ack        (wre_hdr_ack),
     .hdr_wre_ready      (hdr_wre_ready),

@@ -43,27 +43,26 @@ module bdn_write_id_pool_check
       spare_id_q
   ));
 
-  // Cycles since each ID last sat in an issue stage, and the shortest write
-  // timeout over that time
-  longint since_q[IDS];
-  longint timeout_min_q[IDS];
+  // Latest deadline of the writes owed on each ID: REUSE_PERIODS write
+  // timeouts of the job that issued a write, from its last cycle in an issue
+  // stage. It is forgotten once the ID owes nothing.
+  longint cycle_q;
+  longint deadline_q[IDS];
+  longint staged_deadline;
+
+  assign staged_deadline = cycle_q + longint'(REUSE_PERIODS) * longint'(write_timeout);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int id = 0; id < IDS; id++) begin
-        since_q[id] <= 0;
-        timeout_min_q[id] <= longint'(write_timeout);
-      end
+      cycle_q <= 0;
+      for (int id = 0; id < IDS; id++) deadline_q[id] <= -1;
     end else begin
+      cycle_q <= cycle_q + 1;
       for (int id = 0; id < IDS; id++) begin
         if (id_staged[id]) begin
-          since_q[id] <= 1;
-          timeout_min_q[id] <= longint'(write_timeout);
-        end else begin
-          since_q[id] <= since_q[id] + 1;
-          if (longint'(write_timeout) < timeout_min_q[id]) begin
-            timeout_min_q[id] <= longint'(write_timeout);
-          end
+          if (staged_deadline > deadline_q[id]) deadline_q[id] <= staged_deadline;
+        end else if (id_owed_q[id] == '0) begin
+          deadline_q[id] <= -1;
         end
       end
     end
@@ -87,8 +86,7 @@ module bdn_write_id_pool_check
 
     assert_expiry_late :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     id_expired[id] && id_owed_q[id] != '0
-                     |-> since_q[id] > longint'(REUSE_PERIODS) * timeout_min_q[id]);
+                     id_expired[id] && id_owed_q[id] != '0 |-> cycle_q > deadline_q[id]);
   end
 
 endmodule

@@ -12,7 +12,7 @@ module bdn_write_engine
     parameter int unsigned ENTRIES       = RECORD_ENTRIES,
     parameter int unsigned LINE_SLOTS    = 4,
     parameter int unsigned IDS           = 1 << DRAM_ID_W,
-    // DRAM answers a write within this many write timeouts or never
+    // DRAM answers a write within this many write timeouts of its job or never
     parameter int unsigned REUSE_PERIODS = 8
 ) (
     input  logic                            clk,
@@ -92,6 +92,8 @@ module bdn_write_engine
   logic [WRITES-1:0] track_start_skip;
   logic [WRITES-1:0] track_issue_request;
   logic [WRITES-1:0] track_issue_grant;
+  logic [WRITES-1:0] track_issue_cancel;
+  logic [WRITES-1:0] track_retry;
   logic [WRITES-1:0] track_burst_push;
   logic [WRITES-1:0] track_burst_done;
   logic [WRITES-1:0] track_aw_done;
@@ -162,6 +164,8 @@ module bdn_write_engine
   logic [WRITE_W-1:0] pick_index_q;
   logic [DRAM_ID_W-1:0] pick_id_q;
   logic [WRITE_W-1:0] grant_index;
+  logic pick_cancel;
+  logic aw_advance;
   logic aw_load;
   logic aw_fire;
   logic aw_valid_q;
@@ -230,6 +234,8 @@ module bdn_write_engine
         .start_skip     (track_start_skip[write]),
         .issue_request  (track_issue_request[write]),
         .issue_grant    (track_issue_grant[write]),
+        .issue_cancel   (track_issue_cancel[write]),
+        .retry          (track_retry[write]),
         .burst_push     (track_burst_push[write]),
         .burst_done     (track_burst_done[write]),
         .aw_done        (track_aw_done[write]),
@@ -442,16 +448,26 @@ module bdn_write_engine
     end
   end
 
-  assign aw_load = pick_valid_q && (!aw_valid_q || m_axi_awready) && burst_push_ready;
-  assign pick_load = (!pick_valid_q || aw_load) && (track_issue_request != '0);
+  // A retry still in the pick stage when the abort comes never reaches AW.
+  // The abort only gates the AW stage load, and the pick stage frees as if
+  // it had advanced, to keep the abort off the issue arbiter's path.
+  assign pick_cancel = pick_valid_q && track_retry[pick_index_q] && job_abort;
+  assign aw_advance = pick_valid_q && (!aw_valid_q || m_axi_awready) && burst_push_ready;
+  assign aw_load = aw_advance && !pick_cancel;
+  assign pick_load = (!pick_valid_q || aw_advance) && (track_issue_request != '0);
   assign track_issue_grant = pick_load ? issue_grant : '0;
+
+  always_comb begin
+    track_issue_cancel = '0;
+    if (pick_cancel) track_issue_cancel[pick_index_q] = 1'b1;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pick_valid_q <= 1'b0;
       pick_index_q <= '0;
     end else begin
-      if (pick_load || aw_load) pick_valid_q <= pick_load;
+      if (pick_load || aw_advance || pick_cancel) pick_valid_q <= pick_load;
       if (pick_load) pick_index_q <= grant_index;
     end
   end
@@ -473,6 +489,8 @@ module bdn_write_engine
       .issue_taken    (pick_load),
       .pick_valid     (pick_valid_q),
       .pick_id        (pick_id_q),
+      .cancel_valid   (pick_cancel),
+      .cancel_id      (pick_id_q),
       .aw_valid       (aw_valid_q),
       .aw_id          (aw_id_q),
       .response_valid (response_valid),

@@ -3,7 +3,8 @@
 // response is taken for the current attempt only when its ID matches and the
 // engine owes no earlier write on that ID. After the outcome the entry stays
 // until every timed-out attempt has been answered or has had one more timeout
-// period, which keeps the next record of the tile behind a late write.
+// period, which keeps the next record of the tile behind a late write. A retry
+// that has not reached the AW stage by the abort is dropped.
 
 module bdn_write_engine_tracker
   import bdn_pkg::*;
@@ -20,6 +21,8 @@ module bdn_write_engine_tracker
     input  logic                         start_skip,
     output logic                         issue_request,
     input  logic                         issue_grant,
+    input  logic                         issue_cancel,
+    output logic                         retry,
     input  logic                         burst_push,
     input  logic                         burst_done,
     input  logic                         aw_done,
@@ -79,9 +82,11 @@ module bdn_write_engine_tracker
   logic [1:0] stale_response;
   logic attempt_failed;
   logic retry_allowed;
+  logic retry_end;
   logic releasable;
 
   assign issue_request = (state_q == TRACK_REQUEST);
+  assign retry = attempt_q;
   assign fault_valid = fault_valid_q;
   assign fault_cause = fault_cause_q;
   assign fault_recovered = fault_recovered_q;
@@ -111,6 +116,7 @@ module bdn_write_engine_tracker
     fault_set_recovered = 1'b0;
     outcome_set         = 1'b0;
     outcome_set_ok      = 1'b0;
+    retry_end           = 1'b0;
 
     // Timer
     if (timer_run_q && (timer_q != '0)) begin
@@ -142,6 +148,8 @@ module bdn_write_engine_tracker
         if (issue_grant) begin
           state_next   = TRACK_ISSUED;
           state_enable = 1'b1;
+        end else if (attempt_q && job_abort) begin
+          retry_end = 1'b1;
         end
       end
       TRACK_ISSUED: begin
@@ -151,6 +159,8 @@ module bdn_write_engine_tracker
           timer_next     = write_timeout;
           timer_run_next = 1'b1;
           timer_enable   = 1'b1;
+        end else if (issue_cancel) begin
+          retry_end = 1'b1;
         end
       end
       TRACK_BUSY: begin
@@ -182,15 +192,11 @@ module bdn_write_engine_tracker
         // slot per entry is enough.
         if (!fault_valid_q) begin
           if (job_abort) begin
-            fault_set           = 1'b1;
-            fault_set_cause     = fault_cause_q;
-            fault_set_recovered = 1'b0;
-            state_next          = TRACK_OUTCOME;
-            outcome_set         = 1'b1;
+            retry_end = 1'b1;
           end else begin
-            state_next = TRACK_REQUEST;
+            state_next   = TRACK_REQUEST;
+            state_enable = 1'b1;
           end
-          state_enable = 1'b1;
         end
       end
       TRACK_OUTCOME: begin
@@ -220,6 +226,17 @@ module bdn_write_engine_tracker
         state_enable = 1'b1;
       end
     endcase
+
+    // A retry stopped by the abort logs the cause of its first attempt again,
+    // unrecovered. The first record has left by then, so its slot is free.
+    if (retry_end) begin
+      fault_set           = 1'b1;
+      fault_set_cause     = fault_cause_q;
+      fault_set_recovered = 1'b0;
+      state_next          = TRACK_OUTCOME;
+      state_enable        = 1'b1;
+      outcome_set         = 1'b1;
+    end
   end
 
   // State

@@ -247,6 +247,8 @@ module bdn_write_engine_formal
           assert (32'(age_q[id]) >= REUSE_PERIODS * WRITE_TIMEOUT);
         end
       end
+      // No retry enters the AW stage in a cycle of the abort
+      if (job_abort) assert (!(u_wre.aw_load && u_wre.track_retry[u_wre.pick_index_q]));
     end
   end
 
@@ -269,6 +271,7 @@ module bdn_write_engine_formal
   logic [WRITES-1:0] track_active;
   logic [WRITES-1:0][TIMEOUT_W-1:0] track_timer;
   logic [WRITES-1:0] track_run;
+  logic [WRITES-1:0] track_retry;
   logic [IDS-1:0][1:0] stage_count;
 
   for (genvar write = 0; write < WRITES; write++) begin : g_view
@@ -279,6 +282,7 @@ module bdn_write_engine_formal
     assign track_timer[write] = u_wre.g_tracker[write].u_tracker.timer_q;
     assign track_run[write] = u_wre.g_tracker[write].u_tracker.timer_run_q;
     assign track_ok[write] = u_wre.g_tracker[write].u_tracker.outcome_ok_q;
+    assign track_retry[write] = u_wre.g_tracker[write].u_tracker.attempt_q;
     if (write < ENTRIES) begin : g_entry
       assign track_watch[write] = (u_wre.entry_pos_q[write] == '0);
     end else begin : g_line
@@ -308,6 +312,7 @@ module bdn_write_engine_formal
       // Expiry: the shared period timer, each ID's age in periods against the
       // cycles since its last AW, and busy attempts that never see an expiry
       assert (32'(u_wre.u_id_pool.period_q) <= WRITE_TIMEOUT);
+      assert (32'(u_wre.u_id_pool.period_length_q) <= WRITE_TIMEOUT);
       for (int id = 0; id < IDS; id++) begin
         assert (32'(u_wre.u_id_pool.id_age_q[id]) <= REUSE_PERIODS + 1);
         if (!u_wre.u_id_pool.id_staged[id] && u_wre.u_id_pool.id_age_q[id] != '0) begin
@@ -440,6 +445,10 @@ module bdn_write_engine_formal
       cover (aw_watch && reclaimed_q[awid]);
       cover (aw_watch && ahead_at_issue != '0);
       cover (ack_watch_valid && last_id_q == 2'(IDS - 1));
+      // Retries stopped by the abort, waiting for a grant and in the pick stage
+      cover (job_abort && track_state[0] == TrackRequest && track_retry[0]);
+      cover (job_abort && track_state[ENTRIES] == TrackRequest && track_retry[ENTRIES]);
+      cover (u_wre.pick_cancel);
     end
   end
 

@@ -102,6 +102,21 @@ run held_reuse_s15 +seed=15 +raster=1 +records=2 +invalidate=0 +gap=0 +stall=0 +
 # IDs again.
 run flood_s17 +seed=17 +raster=1 +records=384 +flood=160 +timeout=150 +hold_periods=5 \
   +gap=0 +stall=10 +error=5 +drop=3 +min_owed=45
+# Two records whose first writes are never answered, then a job with a
+# fifth of the write timeout. Their IDs must stay out of the pool for eight
+# write timeouts of the first job, or the new writes on them take answers
+# that DRAM may still owe the old ones.
+run late_reuse_s21 +seed=21 +raster=1 +records=400 +gap=0 +stall=0 +spacing=10 +invalidate=0 \
+  +timeout=500 +script=DD +switch_at=2 +timeout_next=100
+# AWREADY is rare, and the abort comes with the first recovered fault, so
+# the retry still waits for the AW channel. It must not be issued, and the
+# record and the line get their second fault record.
+run abort_retry_s22 +seed=22 +raster=1 +records=200 +gap=0 +stall=0 +aw_stall=95 \
+  +invalidate=0 +timeout=2000 +script=E +abort_on=record
+run abort_line_retry_s23 +seed=23 +raster=1 +records=200 +gap=0 +stall=0 +aw_stall=95 \
+  +invalidate=0 +timeout=2000 +line_error=100 +abort_on=line
+run abort_retry_mixed_s24 +seed=24 +raster=1 +records=300 +gap=0 +stall=20 +aw_stall=90 \
+  +timeout=400 +error=10 +drop=3 +late=3 +abort_on=record
 
 # Header cache against vectors from the model's header checks
 sim=$build/obj_cache/tb_header_cache

@@ -131,6 +131,13 @@ module tb_write_path;
   int late_percent = 0;
   int raster = 0;
   int abort_at = -1;
+  int abort_hold = 0;
+  string abort_on = "";
+  longint abort_cycle = -1;
+  int aw_stall_percent = -1;
+  int line_error_percent = -1;
+  int switch_at = -1;
+  int timeout_next = 0;
   int reset_at = -1;
   int resets = 0;
   int invalidate_percent = 5;
@@ -177,6 +184,8 @@ module tb_write_path;
   logic header_doubtful[TILES];
   int expected_faults[string];
   int seen_faults[string];
+  int expected_lost[string];
+  int seen_lost_faults[string];
   logic [7:0] memory[logic [DRAM_ADDR_W-1:0]];
   int acks = 0;
   int lines_done = 0;
@@ -247,6 +256,8 @@ module tb_write_path;
     line_first.delete();
     expected_faults.delete();
     seen_faults.delete();
+    expected_lost.delete();
+    seen_lost_faults.delete();
     memory.delete();
     acks = 0;
     lines_done = 0;
@@ -267,6 +278,18 @@ module tb_write_path;
     flood_active = 1'b0;
   endtask
 
+  // The next job takes the engine once it is idle, with its own write timeout
+  task automatic switch_job();
+    int waited;
+    waited = 0;
+    while (!wre_job_idle && waited < 100000) begin
+      @(negedge clk);
+      waited++;
+    end
+    job_desc.write_timeout = TIMEOUT_W'(timeout_next);
+    timeout = timeout_next;
+  endtask
+
   // Record source
   task automatic send_records();
     tile_pos_t pos;
@@ -275,6 +298,8 @@ module tb_write_path;
     int sectors;
     for (int index = 0; index < records; index++) begin
       if (index == abort_at) job_abort = 1'b1;
+      if (abort_hold != 0 && job_abort) break;
+      if (index == switch_at) switch_job();
       if (index == reset_at) reset_models();
       if (flood > 0 && index == flood) end_flood();
       if (index != 0) repeat (spacing) @(negedge clk);
@@ -318,7 +343,7 @@ module tb_write_path;
         while (!wre_cmp_ready) @(negedge clk);
         @(negedge clk);
         cmp_wre_valid = 1'b0;
-        job_abort = 1'b0;
+        if (abort_hold == 0) job_abort = 1'b0;
       end
     end
   endtask
@@ -329,6 +354,7 @@ module tb_write_path;
     logic [DRAM_ADDR_W-1:0] addr;
     int beats;
     longint number;
+    longint aw_rise;
   } burst_t;
 
   typedef struct {
@@ -355,15 +381,21 @@ module tb_write_path;
   int owed_peak = 0;
   int shared_writes = 0;
   logic flood_active = 1'b0;
+  longint aw_rise = 0;
+  logic aw_waiting = 1'b0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cmp_wre_valid && !wre_cmp_ready) stall_cycles <= stall_cycles + 1;
     if (rst_n) begin
-      // AW
+      if (abort_hold != 0 && job_abort && abort_cycle < 0) abort_cycle = cycle;
+
+      // AW, with the cycle its AWVALID rose
+      if (m_axi_awvalid && !aw_waiting) aw_rise = cycle;
+      aw_waiting = m_axi_awvalid && !m_axi_awready;
       if (m_axi_awvalid && m_axi_awready) begin
         bursts.push_back('{id: m_axi_awid, addr: m_axi_awaddr, beats: m_axi_awlen + 1,
-                         number: write_number});
+                         number: write_number, aw_rise: aw_rise});
         foreach (owed[number]) begin
           if (owed[number].id == m_axi_awid) begin
             shared_writes++;
@@ -377,7 +409,7 @@ module tb_write_path;
           errors++;
         end
       end
-      m_axi_awready <= ($urandom_range(0, 99) >= stall_percent);
+      m_axi_awready <= ($urandom_range(0, 99) >= aw_stall_percent);
 
       // W, taken only behind an AW
       if (m_axi_wvalid && m_axi_wready) begin
@@ -433,6 +465,7 @@ module tb_write_path;
     end else begin
       m_axi_bvalid <= 1'b0;
       owed.delete();
+      aw_waiting = 1'b0;
     end
   end
 
@@ -460,12 +493,23 @@ module tb_write_path;
     endcase
   endfunction
 
+  // A second attempt must have presented AWVALID by the abort cycle
+  function automatic void check_retry(burst_t burst, int attempts);
+    if (abort_cycle >= 0 && burst.aw_rise > abort_cycle && attempts != 0) begin
+      $display("ERROR: retry of %h presented at cycle %0d, after the abort at cycle %0d",
+               burst.addr, burst.aw_rise, abort_cycle);
+      errors++;
+    end
+  endfunction
+
   task automatic finish_burst(burst_t burst);
     result_e result;
     // In a flood every write is dropped or held
     if (flood_active) result = ($urandom_range(0, 1) != 0) ? RESULT_HELD : RESULT_DROP;
     else if (!header_burst(burst.addr) && script_next < script.len()) result = script_result();
-    else result = draw_result();
+    else if (header_burst(burst.addr) && line_error_percent >= 0) begin
+      result = ($urandom_range(0, 99) < line_error_percent) ? RESULT_ERROR : RESULT_OKAY;
+    end else result = draw_result();
     if (!header_burst(burst.addr)) begin
       tile_pos_t pos;
       int index;
@@ -500,6 +544,7 @@ module tb_write_path;
           errors++;
         end
       end
+      check_retry(burst, pending[pos][index].results.size());
       pending[pos][index].results.push_back(result);
       if (result == RESULT_OKAY || pending[pos][index].results.size() == 2) cursor[pos]++;
     end else begin
@@ -508,6 +553,7 @@ module tb_write_path;
         $display("ERROR: header line of %0d beats", burst.beats);
         errors++;
       end
+      check_retry(burst, line_results.exists(burst.addr) ? line_results[burst.addr].size() : 0);
       line_results[burst.addr].push_back(result);
       if (result == RESULT_OKAY || result == RESULT_LATE || result == RESULT_HELD) begin
         for (int byte_index = 0; byte_index < AXI_STRB_W; byte_index++) begin
@@ -554,8 +600,16 @@ module tb_write_path;
           foreach (record.results[attempt]) failed += (record.results[attempt] != RESULT_OKAY);
           tile_failed[pos] += failed;
           if (failed == record.results.size()) begin
+            result_e last;
             tile_lost[pos]++;
             expected = make_header(MODE_INVALID, 0, job_desc.target_tag);
+            // The unrecovered record carries the last attempt's cause, also
+            // when the abort stopped the retry
+            last = (record.results.size() > 0) ? record.results[record.results.size()-1] :
+                RESULT_DROP;
+            expected_lost[fault_key(
+                pos, (last==RESULT_ERROR)?CAUSE_WRITE_ERROR : CAUSE_WRITE_TIMEOUT, 1'b0
+            )]++;
           end
         end else if (record.header.mode != MODE_INVALID) begin
           result_e first;
@@ -641,13 +695,31 @@ module tb_write_path;
     end
   end
 
+  // The abort follows the first recovered fault of a record or a line write,
+  // while its retry waits for the AW channel
+  initial begin
+    wait (abort_on != "");
+    forever begin
+      @(posedge clk);
+      if (rst_n && wre_job_fault_valid && wre_job_fault.recovered &&
+          ((wre_job_fault.cause == CAUSE_HEADER_WRITE) == (abort_on == "line"))) begin
+        break;
+      end
+    end
+    @(negedge clk);
+    job_abort = 1'b1;
+  end
+
   // Faults from both units
   always @(posedge clk) begin
     if (rst_n && wre_job_fault_valid && job_wre_fault_ready) begin
       seen_faults[fault_key(wre_job_fault.pos, wre_job_fault.cause, wre_job_fault.recovered)]++;
       if (wre_job_fault.cause != CAUSE_HEADER_WRITE) begin
         if (wre_job_fault.recovered) seen_recovered[wre_job_fault.pos]++;
-        else seen_lost[wre_job_fault.pos]++;
+        else begin
+          seen_lost[wre_job_fault.pos]++;
+          seen_lost_faults[fault_key(wre_job_fault.pos, wre_job_fault.cause, 1'b0)]++;
+        end
       end
       if (wre_job_fault.tag != job_desc.target_tag) begin
         $display("ERROR: fault tag %h", wre_job_fault.tag);
@@ -706,6 +778,13 @@ module tb_write_path;
           errors++;
         end
       end
+      foreach (expected_lost[key]) begin
+        if (!seen_lost_faults.exists(key) || seen_lost_faults[key] != expected_lost[key]) begin
+          $display("ERROR: fault %s expected %0d times, seen %0d", key, expected_lost[key],
+                   seen_lost_faults.exists(key) ? seen_lost_faults[key] : 0);
+          errors++;
+        end
+      end
       return;
     end
     foreach (expected_faults[key]) begin
@@ -738,6 +817,12 @@ module tb_write_path;
     void'($value$plusargs("late=%d", late_percent));
     void'($value$plusargs("raster=%d", raster));
     void'($value$plusargs("abort_at=%d", abort_at));
+    void'($value$plusargs("abort_hold=%d", abort_hold));
+    void'($value$plusargs("abort_on=%s", abort_on));
+    void'($value$plusargs("aw_stall=%d", aw_stall_percent));
+    void'($value$plusargs("line_error=%d", line_error_percent));
+    void'($value$plusargs("switch_at=%d", switch_at));
+    void'($value$plusargs("timeout_next=%d", timeout_next));
     void'($value$plusargs("reset_at=%d", reset_at));
     void'($value$plusargs("invalidate=%d", invalidate_percent));
     void'($value$plusargs("latency=%d", latency_max));
@@ -750,6 +835,12 @@ module tb_write_path;
     void'($value$plusargs("flood=%d", flood));
     void'($value$plusargs("min_owed=%d", min_owed));
     void'($urandom(seed));
+    if (aw_stall_percent < 0) aw_stall_percent = stall_percent;
+    // An abort on a fault is checked as any abort is, and held to the end
+    if (abort_on != "") begin
+      abort_at   = records + 1;
+      abort_hold = 1;
+    end
 
     job_desc = '0;
     job_desc.width_tiles = 7'd64;
@@ -764,6 +855,7 @@ module tb_write_path;
     flood_active = (flood > 0);
     cmp_wre_word = '0;
     cmp_wre_valid = 1'b0;
+    job_abort = 1'b0;
     for (int tile = 0; tile < TILES; tile++) begin
       header_known[tile] = 1'b0;
       cursor[tile] = 0;
