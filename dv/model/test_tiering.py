@@ -517,5 +517,29 @@ class CheckerTest(unittest.TestCase):
         self.assertEqual(checker.aborted, {0})
         self.assertEqual(jobs[2].first_cycle, shift)
 
+    def test_restart(self):
+        # The same job armed again after a restart mark is checked on its
+        # own, and a stray read there is found
+        def twice(stray_read):
+            first = clean_trace()
+            first.done()
+            second = clean_trace()
+            if stray_read:
+                second.record(0, 9, 0)
+            second.done()
+            shift = first.cycle + 100
+            lines = first.lines + [f"restart {shift}"]
+            for line in second.lines:
+                fields = line.split()
+                index = 2 if fields[0] in ("arm", "done", "C") else 1
+                fields[index] = str(int(fields[index]) + shift)
+                lines.append(" ".join(fields))
+            checker = readtrace.Checker([spec()], readtrace.parse_trace(lines), counters=False)
+            checker.run()
+            return checker.errors
+
+        self.assertEqual(twice(False), [])
+        self.assertNotEqual(twice(True), [])
+
 if __name__ == "__main__":
     unittest.main()

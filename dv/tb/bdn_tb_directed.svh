@@ -11,6 +11,32 @@
 // The fetch engine may not give the tracker another read for the rest of
 // the job, so an echo that has waited ECHO_WAIT cycles for its AR is sent
 // the late way instead. Otherwise it would hold up the echoes behind it.
+// One DRAM write as the abort check sees it
+class bdn_tb_dram_write;
+  longint         addr;
+  int             len;
+  longint         presented;
+  longint         issued;
+  longint         answered;
+  longint         abort_cycle;
+  bit             okay;
+  bit             after_abort;
+  bit     [127:0] data        [$];
+  bit     [ 15:0] strb        [$];
+
+  function new();
+    answered = -1;
+    okay = 1'b0;
+  endfunction
+
+  function bit repeats(bdn_tb_dram_write earlier);
+    if (earlier.okay && earlier.answered <= presented) return 1'b0;
+    if (earlier.len != len || earlier.data.size() != data.size()) return 1'b0;
+    foreach (data[i]) if (earlier.data[i] != data[i] || earlier.strb[i] != strb[i]) return 1'b0;
+    return 1'b1;
+  endfunction
+endclass
+
 class bdn_tb_dram_echo extends bdn_tb_dram;
   localparam longint ECHO_WAIT = 1000;
 
@@ -28,10 +54,17 @@ class bdn_tb_dram_echo extends bdn_tb_dram;
   int             echoes_moved;
   bit             quiet;
   int             late_accesses;
-  longint         abort_cycle;
   bit             ar_was_valid;
   bit             aw_was_valid;
-  longint         last_aw_cycle[longint];
+
+  // Abort window, from the CTRL.abort access to the next arm
+  virtual bdn_tb_apb_if apb_vif;
+  longint         abort_cycle;
+  longint         arm_cycle;
+  longint         aw_since;
+  bdn_tb_dram_write write_open[$];
+  bdn_tb_wbeat_t  write_beats[$];
+  bdn_tb_dram_write newest_write[longint];
 
   // Counter figures by buffer
   longint         reference_headers      [$];
@@ -54,6 +87,8 @@ class bdn_tb_dram_echo extends bdn_tb_dram;
     quiet = 1'b0;
     late_accesses = 0;
     abort_cycle = -1;
+    arm_cycle = -1;
+    aw_since = 0;
     ar_was_valid = 1'b0;
     aw_was_valid = 1'b0;
     sectors_written = 0;
@@ -112,33 +147,18 @@ class bdn_tb_dram_echo extends bdn_tb_dram;
             "%s at cycle %0d after abort_done", vif.arvalid && vif.arready ? "AR" : "AW", now));
     end
 
-    // No new read once an abort has been written, and no write tried a
-    // second time. A request whose valid was already up may still complete
-    // its handshake, and requests already in the fetch pipeline get the
-    // tiering check's 64 cycles. Records and header lines of writes taken
-    // before the abort are still written. A record write whose slot was
-    // written less than four write timeouts earlier is taken as a retry,
-    // because the abort tests write each tile once.
-    if (abort_cycle >= 0 && now > abort_cycle + 64) begin
-      if (vif.arvalid && !ar_was_valid)
-        error($sformatf(
-              "AR %010h presented at cycle %0d, %0d cycles after the abort",
-              vif.araddr,
-              now,
-              now - abort_cycle
-              ));
-      if (vif.awvalid && !aw_was_valid && is_record_slot(longint'(vif.awaddr))
-          && last_aw_cycle.exists(longint'(vif.awaddr)) && write_timeout > 0
-          && now - last_aw_cycle[longint'(vif.awaddr)] < 4 * longint'(write_timeout))
-        error($sformatf(
-              "AW %010h presented at cycle %0d, %0d cycles after the abort, retries the write of cycle %0d",
-              vif.awaddr,
-              now,
-              now - abort_cycle,
-              last_aw_cycle[longint'(vif.awaddr)]
-              ));
-    end
-    if (vif.awvalid && !aw_was_valid) last_aw_cycle[longint'(vif.awaddr)] = now;
+    // Only a request whose valid was already up in the cycle of the
+    // CTRL.abort access may complete its handshake. A new read or a write
+    // retry presented later fails.
+    watch_ctrl();
+    if (abort_cycle >= 0 && now > abort_cycle && vif.arvalid && !ar_was_valid)
+      error($sformatf(
+            "AR %010h presented at cycle %0d, %0d cycles after the CTRL.abort access",
+            vif.araddr,
+            now,
+            now - abort_cycle
+            ));
+    watch_writes();
     ar_was_valid = vif.arvalid && !vif.arready;
     aw_was_valid = vif.awvalid && !vif.awready;
 
@@ -212,6 +232,78 @@ class bdn_tb_dram_echo extends bdn_tb_dram;
     if (echo_wait_ar && !ar_allow) vif.arready <= 1'b0;
     if (echo_holds_ar) vif.arready <= 1'b0;
     injected_r_beat <= r_busy && r_current == echo;
+  endfunction
+
+  // CTRL writes seen at the APB port: an abort opens the window, an arm
+  // closes it
+  function void watch_ctrl();
+    if (apb_vif == null) return;
+    if (!(apb_vif.psel && apb_vif.penable && apb_vif.pready && apb_vif.pwrite &&
+          apb_vif.paddr == 12'h004 && apb_vif.pstrb[0]))
+      return;
+    if (apb_vif.pwdata[1]) begin
+      abort_cycle = now;
+      $display("[tb] dram: CTRL.abort access at cycle %0d", now);
+    end else if (apb_vif.pwdata[0]) begin
+      abort_cycle = -1;
+      arm_cycle = now;
+    end
+  endfunction
+
+  // A write is a retry when it repeats the address, length, data and strobes
+  // of the newest earlier write of its address and that write had no OKAY
+  // in time before the repeat was presented
+  function void watch_writes();
+    bdn_tb_dram_write write;
+    if (vif.bvalid && vif.bready && b_current != null && newest_write.exists(b_current.addr))
+      if (newest_write[b_current.addr].issued == b_current.issued) begin
+        write = newest_write[b_current.addr];
+        write.answered = now;
+        write.okay = b_current.resp == 2'b00 &&
+            (write_timeout == 0 || now - write.issued < longint'(write_timeout));
+      end
+    if (vif.awvalid && !aw_was_valid) aw_since = now;
+    if (vif.awvalid && vif.awready) begin
+      write = new();
+      write.addr = longint'(vif.awaddr);
+      write.len = int'(vif.awlen);
+      write.presented = aw_since;
+      write.issued = now;
+      write.after_abort = abort_cycle >= 0 && aw_since > abort_cycle;
+      write.abort_cycle = abort_cycle;
+      write_open.push_back(write);
+    end
+    if (vif.wvalid && vif.wready) begin
+      bdn_tb_wbeat_t beat;
+      beat.data = vif.wdata;
+      beat.strb = vif.wstrb;
+      beat.last = vif.wlast;
+      write_beats.push_back(beat);
+    end
+    while (write_open.size() > 0 && write_beats.size() > 0) begin
+      bdn_tb_wbeat_t beat;
+      write = write_open[0];
+      beat  = write_beats.pop_front();
+      write.data.push_back(beat.data);
+      write.strb.push_back(beat.strb);
+      if (write.data.size() == write.len + 1) begin
+        void'(write_open.pop_front());
+        if (newest_write.exists(write.addr) && write.repeats(newest_write[write.addr])) begin
+          if (write.after_abort)
+            error($sformatf(
+                  "AW %010h presented at cycle %0d, %0d cycles after the CTRL.abort access, retries the write presented at cycle %0d",
+                  write.addr,
+                  write.presented,
+                  write.presented - write.abort_cycle,
+                  newest_write[write.addr].presented
+                  ));
+          else if (write.abort_cycle >= 0)
+            $display("[tb] dram: retry of %010h presented at cycle %0d, up at the abort", write.addr,
+                     write.presented);
+        end
+        newest_write[write.addr] = write;
+      end
+    end
   endfunction
 
   function bit echo_idle();
@@ -290,6 +382,7 @@ class bdn_tb_directed extends bdn_tb_env;
                string test, longint seed, bdn_tb_case cfg);
     super.new(apb_vif, codec_vif, dram_vif, reset_vif, test, seed, cfg);
     echo_dram = new(dram_vif, seed * 3 + 3);
+    echo_dram.apb_vif = apb_vif;
     echo_dram.latency_min = cfg.latency_min;
     echo_dram.latency_max = cfg.latency_max;
     echo_dram.awready_pct = cfg.ready_pct[0];
@@ -486,7 +579,6 @@ class bdn_tb_directed extends bdn_tb_env;
     abort_done_seen = 1'b0;
     abort_cycle = cycle;
     apb.write(12'h004, 32'h2);
-    echo_dram.abort_cycle = cycle;
     while (!abort_done_seen) begin
       service_irq();
       if (!abort_done_seen) clocks(4);
@@ -512,7 +604,6 @@ class bdn_tb_directed extends bdn_tb_env;
     while (!echo_dram.drained()) @(posedge vif.clk);
     clocks(50);
     echo_dram.quiet = 1'b0;
-    echo_dram.abort_cycle = -1;
     codec.paused = 1'b0;
     apb.read(12'h014, value);
     $display("[tb] JOB_COUNT %0d after the abort", value);

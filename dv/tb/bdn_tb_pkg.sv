@@ -25,6 +25,7 @@ package bdn_tb_pkg;
   `include "bdn_tb_extra.svh"
   `include "bdn_tb_verify_fill.svh"
   `include "bdn_tb_verify_ahead.svh"
+  `include "bdn_tb_abort_sweep.svh"
   `include "bdn_tb_campaign.svh"
 
 endpackage

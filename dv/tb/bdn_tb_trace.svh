@@ -60,6 +60,8 @@ class bdn_tb_trace;
     if (what == "reset") begin
       in_burst = 1'b0;
       $fdisplay(fd, "reset %0d", cycle);
+    end else if (what == "restart") begin
+      $fdisplay(fd, "restart %0d", cycle);
     end else $fdisplay(fd, "%s %0d %0d", what, job, cycle);
   endfunction
 

@@ -63,7 +63,9 @@ def parse_trace(lines):
             trace.armed.setdefault(int(fields[1]), []).append(int(fields[2]))
         elif kind == "done":
             trace.done.setdefault(int(fields[1]), []).append(int(fields[2]))
-        elif kind == "reset":
+        elif kind in ("reset", "restart"):
+            # A restart arms the case's jobs again from the first one, and
+            # the check takes what follows on its own, as after a reset
             trace.resets.append(int(fields[1]))
         elif kind == "C":
             trace.codec.append(tuple(int(x) for x in fields[1:7]))

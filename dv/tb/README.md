@@ -87,6 +87,9 @@ The trace in `bdn_tb_trace.svh` writes `trace.txt` into the case folder: every
 DRAM read and write address handshake, every codec read with its job and the
 first beat of each codec read, the cycles at which each job was armed and seen
 complete, resets, and the counters 0x140 to 0x15C read over APB at each job end.
+A test that arms the case's jobs again from the first one (`abort_sweep`)
+writes a restart mark, and the check takes what follows on its own, as after
+a reset.
 After a passing simulation `run.sh` runs `dv/model/check_trace.py` on it, and
 any mismatch with the tiering model fails the test. The check writes
 `dram_reads.txt` with the kind of every DRAM read (header row, miss header
@@ -149,6 +152,8 @@ the aperture's checker in `rtl/check`.
 | `shadow_rewrite` | A decoy descriptor armed behind a running job, then the shadow rewritten with the real one while armed | `STATUS.armed` kept, the active copy and the job are the rewritten ones |
 | `fault_log_race` | Six failed header rows of a 64-tile frame, so that 384 records stream into the log while the handler drains it | Every faulted tile read from the log or counted in `FAULT_OVERFLOW`, the log full at least once, `FAULT_COUNT` per cause |
 | `abort_verify` | Abort once the verify read of the first of five tiles with two flipped header bits is issued, then a normal job | The abort checks, no new DRAM request after the abort, and the length cause for every logged tile whose verify read was never issued |
+| `abort_sweep` | One job per offset of the `CTRL.abort` access from the `CTRL.arm` access, 2 to 40 cycles, while the prefetcher issues its first header row reads and DRAM answers every read 300 cycles after its address and takes read addresses at random half the time. Each aborted job is followed by a job armed as soon as `abort_done` is seen. The trace check takes each pair on its own | The abort checks, `abort_done` not before the last beat or response of every DRAM access (checked in the cycle the interrupt rises), `STATUS` idle then, and the next job completes (`JOB_COUNT`) with its DRAM image |
+| `arm_first_cycle` | A one-tile write, and in the next job a one-tile read, presented in the cycle after the `CTRL.arm` access of an idle block, with a `STATUS` read set up in that cycle. Then three jobs whose last record write response is held and released alone: the first measures the delay from that response to the completion, and the next two arm the job after them one cycle before and in the cycle of their completion, with that job's first write and read held | `STATUS` active with the job's parity, each access held through the 768-cycle bitmap clear and served with OKAY and the expected data, the jobs complete without a repeat of the tile, `REFUSED_WRITES` and `ILLEGAL_READS` zero, the arm placed where planned. The completion cycle is taken as the cycle before the first one with the `job_done` interrupt up |
 | `fault_once_irq` | A corrupt luma tile below the window read once and the interrupt serviced and cleared, the tile read again below the window, the window moved onto it so that its fill gets SLVERR, the tile read inside the window, then a corrupt chroma tile read, with the interrupt masked to the fault bits | No record, no count, no `fault_logged` and no interrupt from the repeats, the interrupt and one record for the other tile, `FAULT_COUNT` per cause |
 | `apb_after_reset` | Three resets, each followed by a TAGS write whose setup phase is sampled at the first, second or third rising edge after `rst_n` rises, with a codec write and read at the same edge, then a job | The write completes without PSLVERR once PREADY rises and reads back, both codec probes get SLVERR, `ILLEGAL_READS` and `REFUSED_WRITES` 1, no fault and no interrupt |
 | `retire_both_planes` | A 64x2048 frame whose first fills of luma row 1 and chroma row 0 are held for 2,500 cycles, moves of both windows onto those rows within a few reads, then skips of both planes far down followed by moves of both | Tiering check; the dispatch arm for both planes freeing at once, which `make coverage` shows |
@@ -213,23 +218,6 @@ out 40 cycles after that write's data. The trapped tile must log a recovered
 header line for `RM`) and conceals the read tiles. With `conceal_slverr` the
 concealed tiles are expected with SLVERR on every beat.
 
-A case with `scenario` runs a directed sequence from `bdn_tb_directed.svh`
-instead of the plain job loop (`abort`, `abort_switch`, `registers`,
-`counters`, `backlog`, `stale`, `parity`, `shadow_rewrite`, `log_race`, and in
-`bdn_tb_extra.svh` `once_irq`, `apb_reset` and `ecc_sweep`, and in
-`bdn_tb_verify_fill.svh` `verify_fill`, whose numbers are the offsets of the
-reads after each fill's last beat, and in `bdn_tb_verify_ahead.svh`
-`verify_ahead`, whose numbers are the waits before the first later read),
-with `scenario_args` as its numbers. The
-abort checks are: the reads outstanding at the abort return each tile whole
-with OKAY or as concealment with SLVERR, a read and a write presented after
-the abort get SLVERR, `abort_done` is raised and `STATUS` is idle, no DRAM
-access issued before the abort is still inside its timeout when `abort_done`
-is raised, no access is issued after it, every response the DRAM model holds
-is taken, and the next job runs and matches the model. No new DRAM request
-may be presented later than 64 cycles after the abort is written (the
-allowance of the tiering check for requests already in the pipeline),
-although a request whose valid was already up completes its handshake.
 | `read_steps` | An explicit read plan (read pattern `plan`): `["rows", plane, first, last, wait]`, `["raster", wait]` (every row in raster order, in bursts of at most `read_burst_max` tiles), `["tile", plane, row, col, tiles, wait, idle]` and `["pause", cycles]` |
 | `check_hit_latency` | Worst and 99th percentile first-beat latency of the reads that the tiering model knows are ring hits. A tile counts when its fill was issued at least 600 cycles before the read and no record read of it falls between then and the read's first beat, because a miss read of a tile below the window can look like its fill in the trace |
 | `settle_expect` | Tiles `[plane, row, col]` whose first request must be followed by a codec pause long enough for the tiering check's pause rule. The check fails when the pause is too short, and it also asks that the header row of every row of the filled window prefix has been read by the end of the pause |
@@ -238,6 +226,33 @@ although a request whose valid was already up completes its handshake.
 | `min_merged` | Least growth of `TILES_MERGED` over the job |
 | `exact_writes` | Set to false when write IDs may be reused while a response is held, so that some writes of the job time out and are written again, and the sectors of its record writes are not compared with the model's records |
 | `verify_limit` | Most verify reads of one tile in the job that the trace check accepts, 0 (the default) for one per request of the tile |
+
+A case with `scenario` runs a directed sequence from `bdn_tb_directed.svh`
+instead of the plain job loop (`abort`, `abort_switch`, `registers`,
+`counters`, `backlog`, `stale`, `parity`, `shadow_rewrite`, `log_race`, and in
+`bdn_tb_extra.svh` `once_irq`, `apb_reset` and `ecc_sweep`, and in
+`bdn_tb_verify_fill.svh` `verify_fill`, whose numbers are the offsets of the
+reads after each fill's last beat, in `bdn_tb_verify_ahead.svh`
+`verify_ahead`, whose numbers are the waits before the first later read, and
+in `bdn_tb_abort_sweep.svh` `abort_sweep`, whose numbers are the first and
+last offset of the abort from the arm, and `arm_first_cycle`), with
+`scenario_args` as its numbers.
+
+The abort checks are: the reads outstanding at the abort return each tile
+whole with OKAY or as concealment with SLVERR, a read and a write presented
+after the abort get SLVERR, `abort_done` is raised and `STATUS` is idle, no
+DRAM access issued before the abort is still inside its timeout when
+`abort_done` is raised, no access is issued after it, every response the
+DRAM model holds is taken, and the next job runs and matches the model. The
+DRAM model also watches the APB port for the `CTRL.abort` access (PSEL,
+PENABLE and PREADY high). From that cycle until the next `CTRL.arm` access
+only an ARVALID, or the AWVALID of a write retry, that was already up in the
+cycle of the abort access may complete its handshake, and any AR or retry
+presented later fails the test. A DRAM write counts as a retry, record or
+header line alike, when it repeats the address, length, data and strobes of
+the newest earlier write of its address and that write had no OKAY within the
+write timeout before the repeat was presented. The check runs in every test
+that writes `CTRL.abort`.
 
 `expect_stale` at the top of a case gives the expected `STALE_COUNT`, and
 `counters` (on unless set to false) reads and checks the bandwidth and tile
