@@ -110,12 +110,14 @@ class bdn_tb_abort_sweep extends bdn_tb_verify_ahead;
     while (held.size() > 0) let_go(held.pop_front());
   endfunction
 
-  // Waits until the port monitor has passed cycle c, so that a task that
-  // starts an APB access now has its setup phase in cycle c + 1
+  // Waits until just after the edge that ends cycle c, so that a task that
+  // starts an APB access now has its setup phase in cycle c + 1. The delay
+  // keeps clear of the monitor, which samples 2 ps after the edge.
   task automatic wait_cycle(longint c);
-    while (port_cycle <= c) begin
+    #3;
+    while (cycle < c) begin
       @(posedge vif.clk);
-      #2;
+      #3;
     end
   endtask
 
@@ -230,7 +232,10 @@ class bdn_tb_abort_sweep extends bdn_tb_verify_ahead;
       watch_ports();
     join_none
     for (int offset = first; offset <= last; offset++) begin
-      if (offset > first) trace.mark("restart", 0, cycle);
+      if (offset > first) begin
+        clocks(1);
+        trace.mark("restart", 0, cycle);
+      end
       abort_desc  = aborted;
       irq_cycle   = -1;
       irq_watch   = 1'b1;
@@ -447,15 +452,15 @@ class bdn_tb_abort_sweep extends bdn_tb_verify_ahead;
     apb.write(12'h00C, 32'hF);
     irq_cycle = -1;
     irq_watch = 1'b1;
-    wait_cycle(port_cycle);
-    release_cycle = port_cycle + 10;
+    wait_cycle(cycle);
+    release_cycle = cycle + 10;
     held.delete();
     holding = 1'b0;
     released.push_back(last);
     last.ready = release_cycle;
     if (arm_next) begin
       arm = release_cycle + completion_delay - 1 + longint'(arm_offset);
-      if (completion_delay < 0 || arm - 2 < port_cycle) begin
+      if (completion_delay < 0 || arm - 2 <= cycle) begin
         error($sformatf("%s: the arm cannot be placed", what));
       end else begin
         wait_cycle(arm - 2);
