@@ -589,7 +589,9 @@ Jobs
 A job is one target frame and its reference. It completes when every target
 tile has been written or rejected at least once (the written-tile bitmap is
 full), every data and header write has been acknowledged, every codec read
-has been returned and every DRAM read has ended. ``STATUS.drain`` is set from
+has been returned and every DRAM read has ended. ``IRQ_STATUS.job_done`` is
+set at the end of the cycle in which the job completes, so ``irq`` (with the
+bit unmasked) rises in the next cycle. ``STATUS.drain`` is set from
 the moment the bitmap is full until the job completes. While it is set the
 aperture still serves accesses of the job's own parity, so the codec can
 repeat a rejected tile or rewrite one, and every such access keeps the job
