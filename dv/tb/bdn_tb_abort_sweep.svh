@@ -27,8 +27,22 @@ class bdn_tb_abort_sweep extends bdn_tb_port_defects;
   bdn_tb_dram_txn      released      [$];
 
   int                  completed;
-  longint              completion_delay;
+  longint              completion_gap;
   bit          [31:0]  irq_mask;
+
+  // The next frame's first write and read, held at the switch, and the
+  // outcome that the arm's landing gives them
+  longint              arm_landed;
+  bit                  judging;
+  bit                  held_served;
+  bdn_tb_txn           held_write;
+  bdn_tb_txn           held_read;
+  longint              held_write_taken;
+  longint              held_read_taken;
+  int                  held_write_resp;
+  int                  held_read_resp;
+  bit                  held_read_done;
+  int                  at_completion;
 
   function new(virtual bdn_tb_apb_if apb_vif, virtual bdn_tb_axi_if #(32, 6, 128) codec_vif,
                virtual bdn_tb_axi_if #(40, 6, 128) dram_vif, virtual bdn_tb_reset_if reset_vif,
@@ -45,7 +59,12 @@ class bdn_tb_abort_sweep extends bdn_tb_port_defects;
     last_dram_aw = 0;
     holding = 1'b0;
     completed = 0;
-    completion_delay = -1;
+    completion_gap = -1;
+    arm_landed = -1;
+    judging = 1'b0;
+    held_write = null;
+    held_read = null;
+    at_completion = 0;
   endfunction
 
   function bit held_record(bdn_tb_dram_txn txn);
@@ -74,10 +93,15 @@ class bdn_tb_abort_sweep extends bdn_tb_port_defects;
       if (vif.psel && !vif.penable && vif.paddr == 12'h008 && status_setup < 0)
         status_setup = port_cycle;
       if (dram.vif.awvalid && dram.vif.awready) last_dram_aw = port_cycle;
+      if (vif.psel && vif.penable && vif.pready && vif.pwrite && vif.paddr == 12'h004 &&
+          vif.pwdata[0])
+        arm_landed = port_cycle;
+      if (held_write != null) watch_held();
 
       // abort_done raised while a DRAM access is still open
       if (irq_watch && vif.irq && irq_cycle < 0) begin
         irq_cycle = port_cycle;
+        if (judging) judge(irq_cycle - 1);
         if (abort_watch) begin
           abort_open = echo_dram.open_accesses(abort_desc.read_timeout, abort_desc.write_timeout);
           echo_dram.quiet = 1'b1;
@@ -87,6 +111,39 @@ class bdn_tb_abort_sweep extends bdn_tb_port_defects;
       if (holding) hold();
     end
   endtask
+
+  // Every other write and read has ended when the held ones are taken, so
+  // the first response after each handshake is its own
+  function void watch_held();
+    if (codec.vif.awvalid && codec.vif.awready && codec.aw_txn == held_write &&
+        held_write_taken < 0)
+      held_write_taken = port_cycle;
+    else if (held_write_taken >= 0 && held_write_resp < 0 && codec.vif.bvalid && codec.vif.bready)
+      held_write_resp = int'(codec.vif.bresp);
+    if (held_read == null) return;
+    if (codec.vif.arvalid && codec.vif.arready && codec.ar_txn == held_read && held_read_taken < 0)
+      held_read_taken = port_cycle;
+    else if (held_read_taken >= 0 && !held_read_done && codec.vif.rvalid && codec.vif.rready) begin
+      held_read_resp = held_read_resp < 0 ? 0 : held_read_resp;
+      held_read_resp |= int'(codec.vif.rresp);
+      held_read_done = codec.vif.rlast;
+    end
+  endfunction
+
+  // Called in the cycle after the completion, before the block can answer
+  // the held accesses. An arm that landed later finds the block idle, so
+  // both get SLVERR, and the read returns zeros and counts for no job.
+  function void judge(longint completion);
+    judging = 1'b0;
+    held_served = arm_landed >= 0 && arm_landed <= completion;
+    if (held_served) return;
+    held_write.expect_resp = 2'b10;
+    if (held_read == null) return;
+    held_read.expect_resp = 2'b10;
+    held_read.job = -1;
+    foreach (held_read.expected[i]) held_read.expected[i] = '0;
+    foreach (held_read.beat_resp[i]) held_read.beat_resp[i] = 2'b10;
+  endfunction
 
   function void hold();
     foreach (dram.b_pending[i]) begin
@@ -388,22 +445,25 @@ class bdn_tb_abort_sweep extends bdn_tb_port_defects;
   endfunction
 
   // Runs a job to its end with its record write responses held, then lets
-  // them go, the last one alone, so that the job completes a fixed time
-  // after that response. With arm_next set, the next job is armed so that
-  // its CTRL.arm access lands arm_offset cycles from the completion (0 is
-  // the cycle of the completion), by the delay measured on the job before.
-  task automatic end_held(bdn_tb_job_desc desc, bdn_tb_job_desc upcoming, bit arm_next,
-                          int arm_offset, output bit done);
+  // them go, the last one alone, so that the job completes a known time
+  // after that response. With arm_next set, the next job's first write and
+  // read are held at the switch, and its CTRL.arm access is aimed at aim
+  // cycles from the completion (0 is the completion cycle), as predicted by
+  // the delay from the release to the completion of the job before.
+  task automatic end_held(bdn_tb_job_desc desc, bdn_tb_job_desc upcoming, bit arm_next, int aim,
+                          output bit done);
     bdn_tb_dram_txn last;
     longint         start;
     longint         release_cycle;
     longint         arm;
     longint         completion;
+    longint         landing;
+    string          outcome;
     string          what;
     what = $sformatf("job %0d", desc.index);
     if (arm_next)
-      what = $sformatf("job %0d armed at %0d from the completion of job %0d", upcoming.index,
-                       arm_offset, desc.index);
+      what = $sformatf("job %0d aimed at %0d from the completion of job %0d", upcoming.index,
+                       aim, desc.index);
     done = 1'b0;
     hold_base[0] = cfg.set_bases[desc.target_set][2];
     hold_base[1] = cfg.set_bases[desc.target_set][3];
@@ -427,19 +487,38 @@ class bdn_tb_abort_sweep extends bdn_tb_port_defects;
       return;
     end
     last = held[held.size()-1];
+
+    // The next frame's accesses stay presented, and nothing follows them
+    // until the arm has landed
     if (arm_next) begin
-      if (!codec.vif.awvalid || codec.vif.awready)
+      if (!codec.vif.awvalid || codec.vif.awready || !codec.aw_busy) begin
         error($sformatf("%s: no write of the next frame held at the end of the job", what));
+        stop_holding();
+        return;
+      end
+      held_write = codec.aw_txn;
+      held_read  = null;
+      if (codec.vif.arvalid && !codec.vif.arready && codec.ar_busy) held_read = codec.ar_txn;
+      else error($sformatf("%s: no read of the next frame held at the end of the job", what));
+      held_write_taken = -1;
+      held_read_taken = -1;
+      held_write_resp = -1;
+      held_read_resp = -1;
+      held_read_done = 1'b0;
+      codec.paused = 1'b1;
       for (int plane = 0; plane < 2; plane++)
         dram.watch(cfg.set_bases[upcoming.target_set][plane],
                    cfg.set_bases[upcoming.target_set][2+plane], upcoming.write_timeout);
       write_descriptor(upcoming);
     end
 
-    // The other records answered and their header lines written
+    // The other records answered and their header lines written. Their
+    // line writes go out some time after the responses, and the last
+    // record's line write would queue behind one still open, which moves the
+    // completion by a cycle or two, so the wait covers them as well.
     while (held.size() > 1) let_go(held.pop_front());
     start = cycle;
-    while (!settled(desc.index, 1'b1)) begin
+    while (!settled(desc.index, 1'b1) || cycle - start < 1000) begin
       if (cycle - start > LIMIT) begin
         error($sformatf("%s: responses still pending after %0d cycles", what, LIMIT));
         show_pending();
@@ -450,8 +529,10 @@ class bdn_tb_abort_sweep extends bdn_tb_port_defects;
     end
 
     apb.write(12'h00C, 32'hF);
-    irq_cycle = -1;
-    irq_watch = 1'b1;
+    irq_cycle  = -1;
+    irq_watch  = 1'b1;
+    arm_landed = -1;
+    judging    = arm_next;
     wait_cycle(cycle);
     release_cycle = cycle + 10;
     held.delete();
@@ -459,8 +540,8 @@ class bdn_tb_abort_sweep extends bdn_tb_port_defects;
     released.push_back(last);
     last.ready = release_cycle;
     if (arm_next) begin
-      arm = release_cycle + completion_delay - 1 + longint'(arm_offset);
-      if (completion_delay < 0 || arm - 2 <= cycle) begin
+      arm = release_cycle + completion_gap + longint'(aim);
+      if (completion_gap < 0 || arm - 2 <= cycle) begin
         error($sformatf("%s: the arm cannot be placed", what));
       end else begin
         wait_cycle(arm - 2);
@@ -474,21 +555,101 @@ class bdn_tb_abort_sweep extends bdn_tb_port_defects;
     start = cycle;
     while (irq_cycle < 0 && cycle - start < LIMIT) @(posedge vif.clk);
     irq_watch = 1'b0;
+    judging   = 1'b0;
     if (irq_cycle < 0) begin
       error($sformatf("%s: no job_done within %0d cycles", what, LIMIT));
+      codec.paused = 1'b0;
       return;
     end
     completion = irq_cycle - 1;
-    if (!arm_next) completion_delay = irq_cycle - release_cycle;
-    $display("[tb] %s: last record response released for cycle %0d, completion in cycle %0d%s",
-             what, release_cycle, completion, arm_next ? $sformatf(", arm in cycle %0d", arm) : "");
-    if (arm_next && arm - completion != longint'(arm_offset))
-      error($sformatf(
-            "%s: CTRL.arm access in cycle %0d, %0d cycles from the completion, %0d planned", what,
-            arm, arm - completion, arm_offset));
+    completion_gap = completion - release_cycle;
+    if (!arm_next)
+      $display("[tb] %s: last record response released for cycle %0d, completion in cycle %0d",
+               what, release_cycle, completion);
+
+    if (arm_next) begin
+      landing = arm - completion;
+      outcome = "served";
+      if (!held_served) outcome = "refused";
+      $display(
+          "[tb] %s: last record response released for cycle %0d, completion in cycle %0d, arm in cycle %0d (%0d from the completion), held write and read %s",
+          what, release_cycle, completion, arm, landing, outcome);
+      if (arm_landed != arm)
+        error($sformatf("%s: port monitor saw the arm in cycle %s, the DRAM model in cycle %0d",
+                        what, cycles(arm_landed), arm));
+      if (held_served && landing == 0) at_completion++;
+
+      // A refused tile is written again and the refused read repeated once
+      // the arm has landed, so the job still completes
+      if (!held_served) begin
+        refused_writes++;
+        if (held_read != null) illegal_reads++;
+        foreach (codec.jobs[i]) begin
+          if (codec.jobs[i].index != upcoming.index) continue;
+          codec.jobs[i].writes.push_front(
+              single(held_write.plane, held_write.row, held_write.col, held_write.tiles, 0, 1'b0));
+          if (held_read != null)
+            codec.jobs[i].reads.push_front(
+                single(held_read.plane, held_read.row, held_read.col, held_read.tiles, 0, 1'b0));
+        end
+      end
+      codec.paused = 1'b0;
+    end
+
     wait_jobs(completed + 1, what, done);
     if (done) close_job(desc);
     apb.write(12'h00C, 32'hF);
+    if (arm_next) check_held(what, completion, landing);
+  endtask
+
+  // Outcome of the held write and read against the arm's landing, and the
+  // refusal counters
+  task automatic check_held(string what, longint completion, longint landing);
+    bit     [31:0] value;
+    longint        start;
+    int            expected;
+    string         outcome;
+    start = cycle;
+    while ((held_write_resp < 0 || (held_read != null && !held_read_done)) && cycle - start < LIMIT)
+      clocks(4);
+    expected = 0;
+    outcome  = "OKAY";
+    if (!held_served) begin
+      expected = 2;
+      outcome  = "SLVERR";
+    end
+    $display("[tb] %s: held write taken in cycle %s, held read taken in cycle %s", what,
+             cycles(held_write_taken), cycles(held_read_taken));
+    if (held_write_resp != expected)
+      error($sformatf(
+            "%s: arm landed %0d cycles from the completion, held write answered %s, %s expected",
+            what, landing, held_write_resp < 0 ? "never" : $sformatf("%0d", held_write_resp),
+            outcome));
+    if (held_read != null && (held_read_resp != expected || !held_read_done))
+      error($sformatf(
+            "%s: arm landed %0d cycles from the completion, held read answered %s, %s expected",
+            what, landing, held_read_done ? $sformatf("%0d", held_read_resp) : "never", outcome));
+    if (held_served) begin
+      if (held_write_taken - completion < 768)
+        error($sformatf("%s: held write taken in cycle %s, inside the bitmap clear after cycle %0d",
+                        what, cycles(held_write_taken), completion));
+      if (held_read != null && held_read_taken - completion < 768)
+        error($sformatf("%s: held read taken in cycle %s, inside the bitmap clear after cycle %0d",
+                        what, cycles(held_read_taken), completion));
+    end
+    held_write = null;
+    held_read  = null;
+
+    // A count already reported is not reported again by the later checks
+    clocks(16);
+    apb.read(12'h02C, value);
+    if (value != 32'(refused_writes))
+      error($sformatf("%s: REFUSED_WRITES %0d, %0d expected", what, value, refused_writes));
+    refused_writes = int'(value);
+    apb.read(12'h028, value);
+    if (value != 32'(illegal_reads))
+      error($sformatf("%s: ILLEGAL_READS %0d, %0d expected", what, value, illegal_reads));
+    illegal_reads = int'(value);
   endtask
 
   function void show_pending();
@@ -514,13 +675,16 @@ class bdn_tb_abort_sweep extends bdn_tb_port_defects;
   endfunction
 
   // Jobs 0 and 1 take a write and a read in the cycle after the arm. Job 2
-  // measures how long after its last header line response a job completes,
-  // and jobs 3 and 4 arm the job after them one cycle before and in the cycle
-  // of their completion, with that job's first write and read held.
+  // measures how long after its last record response a job completes. Each
+  // later job but the last arms the job after it at -1, 0 and +1 cycles
+  // from its predicted completion, then at 0 until an arm has landed in the
+  // completion cycle, so that the case cannot pass without that landing.
   task automatic run_arm_first_cycle();
-    bit         done;
-    int         offsets[2];
-    bit  [31:0] value;
+    bit        done;
+    int        aim;
+    int        aims     [3] = '{-1, 0, 1};
+    int        attempts;
+    bit [31:0] value;
     setup();
     irq_mask = 32'h1;
     apb.write(12'h010, irq_mask);
@@ -535,10 +699,13 @@ class bdn_tb_abort_sweep extends bdn_tb_port_defects;
     end_held(cfg.jobs[2], cfg.jobs[3], 1'b0, 0, done);
     if (!done) recover(cfg.jobs[2], done);
     start_job(cfg.jobs[3], 1'b1);
-    offsets = '{-1, 0};
-    for (int k = 3; k <= 4; k++) begin
+    attempts = 0;
+    for (int k = 3; k + 1 < cfg.jobs.size(); k++) begin
+      aim = attempts < 3 || at_completion > 0 ? aims[attempts%3] : 0;
+      attempts++;
       release_codec(make_job(cfg.jobs[k+1]));
-      end_held(cfg.jobs[k], cfg.jobs[k+1], 1'b1, offsets[k-3], done);
+      end_held(cfg.jobs[k], cfg.jobs[k+1], 1'b1, aim, done);
+      codec.paused = 1'b0;
       if (!done) begin
         recover(cfg.jobs[k], done);
         done = 1'b0;
@@ -546,10 +713,15 @@ class bdn_tb_abort_sweep extends bdn_tb_port_defects;
       end
     end
     if (done) begin
-      wait_jobs(completed + 1, "job 5", done);
-      if (done) close_job(cfg.jobs[5]);
-      else recover(cfg.jobs[5], done);
+      wait_jobs(completed + 1, $sformatf("job %0d", cfg.jobs.size() - 1), done);
+      if (done) close_job(cfg.jobs[cfg.jobs.size()-1]);
+      else recover(cfg.jobs[cfg.jobs.size()-1], done);
     end
+    $display("[tb] %0d of %0d arms landed in the completion cycle", at_completion, attempts);
+    if (at_completion == 0)
+      error($sformatf(
+            "no CTRL.arm access landed in the completion cycle in %0d attempts, so the case did not test that landing",
+            attempts));
     apb.read(12'h02C, value);
     if (value != 32'(refused_writes))
       error($sformatf("REFUSED_WRITES %0d, %0d expected", value, refused_writes));

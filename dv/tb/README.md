@@ -158,7 +158,7 @@ the aperture's checker in `rtl/check`.
 | `fault_log_race` | Six failed header rows of a 64-tile frame, so that 384 records stream into the log while the handler drains it | Every faulted tile read from the log or counted in `FAULT_OVERFLOW`, the log full at least once, `FAULT_COUNT` per cause |
 | `abort_verify` | Abort once the verify read of the first of five tiles with two flipped header bits is issued, then a normal job | The abort checks, no new DRAM request after the abort, and the length cause for every logged tile whose verify read was never issued |
 | `abort_sweep` | One job per offset of the `CTRL.abort` access from the `CTRL.arm` access, 2 to 40 cycles, while the prefetcher issues its first header row reads and DRAM answers every read 300 cycles after its address and takes read addresses at random half the time. Each aborted job is followed by a job armed as soon as `abort_done` is seen. The trace check takes each pair on its own | The abort checks, `abort_done` not before the last beat or response of every DRAM access (checked in the cycle the interrupt rises), `STATUS` idle then, and the next job completes (`JOB_COUNT`) with its DRAM image |
-| `arm_first_cycle` | A one-tile write, and in the next job a one-tile read, presented in the cycle after the `CTRL.arm` access of an idle block, with a `STATUS` read set up in that cycle. Then three jobs whose last record write response is held and released alone: the first measures the delay from that response to the completion, and the next two arm the job after them one cycle before and in the cycle of their completion, with that job's first write and read held | `STATUS` active with the job's parity, each access held through the 768-cycle bitmap clear and served with OKAY and the expected data, the jobs complete without a repeat of the tile, `REFUSED_WRITES` and `ILLEGAL_READS` zero, the arm placed where planned. The completion cycle is taken as the cycle before the first one with the `job_done` interrupt up |
+| `arm_first_cycle` | A one-tile write, and in the next job a one-tile read, presented in the cycle after the `CTRL.arm` access of an idle block, with a `STATUS` read set up in that cycle. Then a chain of jobs whose last record write response is held and released alone, with the next frame's first write and read held at the switch. The first job measures the delay from that response to the completion, and each later one arms the next job aimed at -1, 0 and +1 cycles from its completion as predicted by the delay of the job before, then at 0 until one arm has landed in the completion cycle | `STATUS` active with the job's parity, each access held through the 768-cycle bitmap clear and served with OKAY and the expected data, `REFUSED_WRITES` and `ILLEGAL_READS` zero. In the chain the outcome follows where the arm landed against the completion, which is the cycle before the first one with the `job_done` interrupt up. An arm in or before the completion cycle has the held write and read served with OKAY and the expected data, taken at least 768 cycles after the completion. A later arm has both answered with SLVERR (the read with zeros) and counted in `REFUSED_WRITES` and `ILLEGAL_READS`, and the tile is then written again and the read repeated. Every job completes with its DRAM image, and the test fails unless at least one arm landed in the completion cycle |
 | `fault_once_irq` | A corrupt luma tile below the window read once and the interrupt serviced and cleared, the tile read again below the window, the window moved onto it so that its fill gets SLVERR, the tile read inside the window, then a corrupt chroma tile read, with the interrupt masked to the fault bits | No record, no count, no `fault_logged` and no interrupt from the repeats, the interrupt and one record for the other tile, `FAULT_COUNT` per cause |
 | `apb_after_reset` | Three resets, each followed by a TAGS write whose setup phase is sampled at the first, second or third rising edge after `rst_n` rises, with a codec write and read at the same edge, then a job | The write completes without PSLVERR once PREADY rises and reads back, both codec probes get SLVERR, `ILLEGAL_READS` and `REFUSED_WRITES` 1, no fault and no interrupt |
 | `retire_both_planes` | A 64x2048 frame whose first fills of luma row 1 and chroma row 0 are held for 2,500 cycles, moves of both windows onto those rows within a few reads, then skips of both planes far down followed by moves of both | Tiering check; the dispatch arm for both planes freeing at once, which `make coverage` shows |
