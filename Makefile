@@ -15,7 +15,7 @@ CHECK_F := rtl/bdn_fbc_check.f
 # builds that still need it. Note that the + also runs them under make -n.
 MAKEFLAGS += --jobserver-style=pipe
 
-.PHONY: ci ci-checks coverage-build lint test elab mutants mutants-ci coverage formal formal-ci model synth pnr netlist-test perf campaign tune clean
+.PHONY: ci ci-checks coverage-build lint test elab mutants mutants-ci coverage formal formal-ci model synth budgets pnr netlist-test perf campaign tune clean
 
 # What CI runs on every landing. The coverage run is the test run of make
 # test in a coverage build, so the tests run once. The testbench's coverage
@@ -69,6 +69,10 @@ model:
 
 synth:
 	bash syn/synth.sh
+
+# Port budgets of the layout pieces from the netlist of make synth UNIT=bdn_fbc
+budgets:
+	bash syn/budgets.sh
 
 pnr:
 	bash syn/pnr.sh

@@ -725,11 +725,25 @@ detailed router ends with no DRC violation, setup and hold slack are zero or
 more at both corners and the netlist reset check below passes. A missing
 report or a figure that cannot be read fails the unit.
 
-Every port other than the clock has a maximum delay of 500 ps and separate
-minimum delays of 50 ps on inputs and 20 ps on outputs. The reset input carries
-the same input delays and is a false path, because inside the block it is
-driven by the reset synchronizer and its release is timed in the block's own
-run.
+Each piece's ports carry the budgets of ``syn/budgets/<piece>.sdc``, which
+``make budgets`` derives from the whole block's synthesis as the README's
+synthesis section describes. A port that has no budget there gets half the
+cycle. Inputs are driven by a ``BUFx2`` cell and every output drives 4 fF.
+Every input is taken to hold until 50 ps after the clock edge, so every
+output must hold that long (an output minimum delay of -50 ps).
+
+The reset input of a piece carries the synchronizer's output, with a maximum
+input delay from its budget and a minimum of 50 ps, and it is timed like any
+other input. OpenSTA checks recovery and removal at the reset pins of the
+ASAP7 flops by default and the flow's steps leave that on, so the flow builds
+and repairs each piece's reset tree against both checks, and
+``syn/pnr_report.tcl`` reports them with the other paths of each corner. A
+piece with a reset input fails when either check is missing at either
+corner. The top level's distribution of the synchronized reset, from the
+synchronizer to the reset input of each piece, is laid out by no run and is
+covered only by that budget. ``make synth`` does not time reset pins,
+because the reset nets are unbuffered before placement, and at the top the
+reset pin only feeds the synchronizer and is a false path.
 
 Netlist reset check
 ~~~~~~~~~~~~~~~~~~~

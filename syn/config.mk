@@ -22,6 +22,15 @@ export SDC_FILE = $(BDN_SYN_DIR)/constraint.sdc
 # module, because ABC stalls on the flattened lane parsers and header cache.
 # The other units are mapped flat.
 export SYNTH_HIERARCHICAL ?= $(if $(filter bdn_fbc bdn_decompressor bdn_header_mgr,$(UNIT)),1,0)
+
+# The port budgets of make budgets need every layout piece whole in the
+# block's netlist. The aperture, job control and the fetch engine's lookup
+# have too little logic of their own for synthesis to keep them, so they
+# are kept by their elaborated names.
+BDN_KEEP = bdn_aperture$$bdn_fbc.u_aperture \
+           bdn_job_ctrl$$bdn_fbc.u_job_ctrl \
+           bdn_fetch_lookup$$bdn_fbc.u_fetch.u_lookup
+export SYNTH_KEEP_MODULES = $(if $(filter bdn_fbc,$(UNIT)),$(BDN_KEEP))
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =

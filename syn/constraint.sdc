@@ -3,35 +3,52 @@
 set clk_period 2500
 set clk_port_name clk
 set reset_port_name rst_n
-
-# Port budgets
-#
-# Every unit port faces another unit's flop or the SoC interconnect, so we
-# give the outside a fifth of the cycle on each side. The minimum delays are
-# the hold margin we ask of our neighbours and they must stay positive.
-set input_delay_max [expr {$clk_period * 0.2}]
-set input_delay_min 50
-set output_delay_max [expr {$clk_period * 0.2}]
-set output_delay_min 20
+set top_design bdn_fbc
+set port_drive_cell BUFx2_ASAP7_75t_R
+set port_load 4.0
+set hold_split 50
 
 create_clock -name clk -period $clk_period [get_ports $clk_port_name]
 
 set reset_ports [get_ports -quiet $reset_port_name]
 set data_inputs [lsearch -inline -all -not -exact [all_inputs -no_clocks] $reset_ports]
+set inputs [concat $data_inputs $reset_ports]
 
-set_input_delay -max $input_delay_max -clock clk $data_inputs
-set_input_delay -min $input_delay_min -clock clk $data_inputs
-set_output_delay -max $output_delay_max -clock clk [all_outputs]
-set_output_delay -min $output_delay_min -clock clk [all_outputs]
+if {$::env(DESIGN_NAME) eq $top_design} {
 
-# Reset
-#
-# At the top the reset pin only feeds the reset synchronizer, so it is
-# asynchronous by design and its release is timed from the synchronizer
-# output. A unit built alone sees that synchronized reset on this pin, and
-# its recovery is timed in the top-level run.
-if {[llength $reset_ports] > 0} {
-  set_input_delay -max $input_delay_max -clock clk $reset_ports
-  set_input_delay -min $input_delay_min -clock clk $reset_ports
+  # Block ports
+  #
+  # The block faces the SoC interconnect, which gets a fifth of the cycle on
+  # each side. The minimum delays are the hold margin we ask of the SoC. The
+  # reset pin only feeds the reset synchronizer, so it is asynchronous by
+  # design. The synchronizer's release is timed in the layout of every piece
+  # against that piece's reset budget, and its net across the block is laid
+  # out by no run, so only those budgets cover it.
+  set_input_delay -max [expr {$clk_period * 0.2}] -clock clk $inputs
+  set_input_delay -min 50 -clock clk $inputs
+  set_output_delay -max [expr {$clk_period * 0.2}] -clock clk [all_outputs]
+  set_output_delay -min 20 -clock clk [all_outputs]
   set_false_path -from $reset_ports
+
+} else {
+
+  # Piece ports
+  #
+  # A unit or piece built alone faces other pieces, and its reset pin
+  # carries the synchronizer's output, timed like any input. The generated
+  # budget file gives every port its share of the cycle, so that a path cut
+  # between two pieces fits in one cycle, and a port it does not name gets
+  # half. Every input is taken to hold until 50 ps after the clock edge, so
+  # every output must hold that long.
+  set_driving_cell -lib_cell $port_drive_cell -pin Y $inputs
+  set_load $port_load [all_outputs]
+  set_input_delay -max [expr {$clk_period / 2}] -clock clk $inputs
+  set_input_delay -min $hold_split -clock clk $inputs
+  set_output_delay -max [expr {$clk_period / 2}] -clock clk [all_outputs]
+  set_output_delay -min [expr {-$hold_split}] -clock clk [all_outputs]
+
+  set budget_file [file join [file dirname $::env(SDC_FILE)] budgets $::env(DESIGN_NAME).sdc]
+  if {[file exists $budget_file]} {
+    source $budget_file
+  }
 }

@@ -6,7 +6,7 @@ import sys
 from pathlib import Path
 
 SUMMARY_KEYS = ("design", "stage", "parasitics", "cells", "macros", "cell_area", "macro_area",
-                "core_area", "nets", "routed_nets", "complete")
+                "core_area", "nets", "routed_nets", "reset_port", "complete")
 CORNERS = (("WC", "slow"), ("BC", "fast"))
 ELAPSED = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec")
 VIOLATIONS = re.compile(r"Number of violations = (\d+)\.")
@@ -38,6 +38,13 @@ def worst_path(path):
             "start": worst["startpoint"],
             "end": worst["endpoint"],
         }
+    except (OSError, ValueError, KeyError, TypeError) as error:
+        raise ReportError(f"{path}: {error}") from error
+
+
+def reset_checks(path):
+    try:
+        return len(json.loads(path.read_text())["checks"])
     except (OSError, ValueError, KeyError, TypeError) as error:
         raise ReportError(f"{path}: {error}") from error
 
@@ -109,6 +116,12 @@ def unit_results(work, unit):
     for corner, name in CORNERS:
         for delay, check in (("max", "setup"), ("min", "hold")):
             result[f"{check}_{name}"] = worst_path(reports / f"bdn_pnr_{corner}_{delay}.json")
+    result["reset_port"] = summary["reset_port"] == "1"
+    result["reset_checks"] = {
+        f"{check} {name}": reset_checks(reports / f"bdn_pnr_{corner}_{delay}_reset.json")
+        for corner, name in CORNERS
+        for delay, check in (("max", "recovery"), ("min", "removal"))
+    }
     return result
 
 
@@ -122,6 +135,10 @@ def failures(result):
         found.append(f"{result['drc']} router DRC violations")
     if not result["netlist"]:
         found.append("control outputs unknown after reset in the final netlist")
+    if result["reset_port"]:
+        for check, count in result["reset_checks"].items():
+            if count == 0:
+                found.append(f"reset release not timed ({check})")
     for key in ("setup_slow", "hold_slow", "setup_fast", "hold_fast"):
         path = result[key]
         if path["slack"] < 0:

@@ -73,6 +73,19 @@ foreach scene {WC BC} {
 report_check_types -max_slew -max_capacitance -max_fanout -violators \
   > $report_dir/bdn_pnr_drv.txt
 
+# Reset release
+#
+# The recovery and removal checks of the reset flops form the asynchronous
+# path group, which the worst paths above already take in. These files show
+# that a unit with a reset input has them at all.
+set reset_port [llength [get_ports -quiet rst_n]]
+foreach scene {WC BC} {
+  foreach delay {max min} {
+    report_checks -scenes $scene -path_delay $delay -path_group asynchronous \
+      -group_path_count 1 -format json > $report_dir/bdn_pnr_${scene}_${delay}_reset.json
+  }
+}
+
 set summary [open $report_dir/bdn_pnr.txt w]
 puts $summary "design $::env(DESIGN_NAME)"
 puts $summary "stage $stage"
@@ -84,5 +97,6 @@ puts $summary "macro_area [format %.1f $macro_area]"
 puts $summary "core_area [format %.1f $core_area]"
 puts $summary "nets $net_count"
 puts $summary "routed_nets $routed_count"
+puts $summary "reset_port $reset_port"
 puts $summary "complete 1"
 close $summary

@@ -3,7 +3,10 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
-# Resets are unbuffered until placement, so only data pins are timed here.
+# Reset nets are unbuffered until placement, so only data pins are timed
+# here. The release of the synchronized reset is timed in the layout of each
+# piece against its reset budget, and the block's net from the synchronizer
+# to the pieces is not timed by any run.
 set sta_recovery_removal_checks_enabled 0
 
 set report_dir $::env(REPORTS_DIR)
