@@ -183,6 +183,30 @@ Test                      What it checks
                           reference read once as single-tile reads one every
                           eight cycles, which loads 1.25 corrected words per
                           cycle, with ``ECC_CORRECTED`` against the words loaded
+``raw_mode_flip``         Raw tiles whose two header mode bits are flipped to
+                          compressed with parity kept, read as misses and from
+                          the ring at 8 and 10 bits, with concealment and with
+                          SLVERR. Each must log cause 3 and be concealed on
+                          every beat
+``write_timeout_change``  A job with a write timeout of 500 whose first record
+                          writes are answered 3,960 cycles after their address,
+                          then a job with a timeout of 100. No write may go out
+                          on an ID that still owes a write of its job's bound,
+                          and no header may land before its data's OKAY
+``write_timeout_drop``    The same with the first job's first record writes
+                          never answered
+``abort_retry_wait``      A record write answered with SLVERR while AWREADY is
+                          rare, and ``CTRL.abort`` two cycles later. The retry
+                          must not be presented, the tile gets a recovered and
+                          an unrecovered cause 9 record and an invalid header
+``abort_sweep``           ``CTRL.abort`` at every offset from 2 to 40 cycles after
+                          ``CTRL.arm`` while the first header row reads go out,
+                          DRAM answering reads after 300 cycles, each followed
+                          by a job armed at ``abort_done`` that must complete
+``arm_first_cycle``       A one-tile write and a one-tile read presented in the
+                          cycle after ``CTRL.arm``, and arms landing one cycle
+                          before, in and after the cycle of a job's completion
+                          with the next frame's accesses held
 ``perf_p010``             A 1920x1088 P010 frame with DRAM latency 100 to 250
 ``perf_nv12``             The same at 8 bits, read back in bursts of 32 tiles
 ``campaign_ci``           300 injected faults over full jobs (corrupt records and
