@@ -745,8 +745,9 @@ libraries) together and repairs setup and hold at both. After the final step,
 propagated clocks and writes the worst setup and hold path of each corner, the
 cell area and the routed nets. ``syn/pnr_report.py`` then prints one line per
 unit. A unit passes when every signal net with two or more pins has wires, the
-detailed router ends with no DRC violation, setup and hold slack are zero or
-more at both corners and the netlist reset check below passes. A missing
+detailed router ends with no DRC violation, setup, hold, recovery and
+removal slack are zero or more at both corners and the netlist reset check
+below passes. A missing
 report or a figure that cannot be read fails the unit.
 
 Each piece's ports carry the budgets of ``syn/budgets/<piece>.sdc``, which
