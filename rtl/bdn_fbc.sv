@@ -97,6 +97,7 @@ module bdn_fbc
   logic job_apt_parity;
   logic job_drain;
   logic job_abort;
+  logic job_abort_issue;
 
   // Write path
   logic apt_cmp_valid;
@@ -237,6 +238,7 @@ module bdn_fbc
       .job_apt_parity       (job_apt_parity),
       .job_drain            (job_drain),
       .job_abort            (job_abort),
+      .job_abort_issue      (job_abort_issue),
       .apt_job_tile_valid   (apt_job_tile_valid),
       .apt_job_tile_pos     (apt_job_tile_pos),
       .apt_job_idle         (apt_job_idle),
@@ -343,6 +345,7 @@ module bdn_fbc
       .rst_n              (block_rst_n),
       .job_desc           (job_desc),
       .job_abort          (job_abort),
+      .job_abort_issue    (job_abort_issue),
       .cmp_wre_valid      (cmp_wre_valid),
       .cmp_wre_word       (cmp_wre_word),
       .wre_cmp_ready      (wre_cmp_ready),
@@ -450,6 +453,7 @@ module bdn_fbc
       .job_start              (job_start),
       .job_drain              (job_drain),
       .job_abort              (job_abort),
+      .job_abort_issue        (job_abort_issue),
       .apt_fch_valid          (apt_fch_valid),
       .apt_fch_pos            (apt_fch_pos),
       .fch_apt_ready          (fch_apt_ready),

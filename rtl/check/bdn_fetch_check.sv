@@ -10,6 +10,7 @@ module bdn_fetch_check
     input logic rst_n,
     input logic job_start,
     input logic job_abort,
+    input logic job_abort_issue,
 
     input logic                   m_axi_arvalid,
     input logic                   m_axi_arready,
@@ -406,9 +407,9 @@ module bdn_fetch_check
   tracker_open_busy :
   assert property (open_q == tracker_busy);
 
-  // No read is taken from any source during an abort
+  // No read is taken from any source from the CTRL.abort write on
   no_read_in_abort :
-  assert property (tracker_request_fire |-> !job_abort);
+  assert property (tracker_request_fire |-> !job_abort && !job_abort_issue);
 
   // Miss entries are never released more often than they were shared
   for (genvar e = 0; e < MISS_ENTRIES; e++) begin : g_miss
@@ -635,6 +636,7 @@ bind bdn_fetch bdn_fetch_check u_fetch_check (
     .rst_n               (rst_n),
     .job_start           (job_start),
     .job_abort           (job_abort),
+    .job_abort_issue     (job_abort_issue),
     .m_axi_arvalid       (m_axi_arvalid),
     .m_axi_arready       (m_axi_arready),
     .m_axi_arid          (m_axi_arid),

@@ -22,6 +22,7 @@ module bdn_job_ctrl_check
     input logic                          complete,
     input logic                          job_drain,
     input logic                          job_abort,
+    input logic                          job_abort_issue,
     input logic                          armed,
     input logic                          aborting,
     input logic                          ctrl_arm,
@@ -73,7 +74,7 @@ module bdn_job_ctrl_check
   // so STATUS reads active from the next cycle
   a_arm_starts :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   ctrl_arm && !job_abort && (!job_active || complete) |=> job_start);
+                   ctrl_arm && !job_abort_issue && (!job_active || complete) |=> job_start);
   a_start_armed :
   assert property (@(posedge clk) disable iff (!rst_n) job_start |-> $past(armed || ctrl_arm));
   a_desc_stable :
@@ -106,18 +107,31 @@ module bdn_job_ctrl_check
       !job_apt_accept && job_apt_hold
   ));
 
-  // Abort seen by the units from the CTRL write on
-  a_abort_early :
-  assert property (@(posedge clk) disable iff (!rst_n) job_abort == (aborting || ctrl_abort));
+  // Abort seen by the units from the flop, by the request hand-over from the
+  // CTRL write on
+  a_abort_units :
+  assert property (@(posedge clk) disable iff (!rst_n) job_abort == aborting);
+  a_abort_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) job_abort_issue == (aborting || ctrl_abort));
 
-  // The abort ends on two idle samples, both taken inside it. They are taken
-  // by a flop, as job control takes its own, so that an idle flag driven at
-  // the clock edge is seen the same way by both.
+  // The units never see a start and the abort in one cycle
+  a_start_abort_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(job_start && job_abort));
+
+  // The abort ends on two idle samples, both taken at least a cycle after the
+  // units saw it. They are taken by a flop, as job control takes its own, so
+  // that an idle flag driven at the clock edge is seen the same way by both.
+  logic aborting_q;
   logic [1:0] abort_idle_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) abort_idle_q <= '0;
-    else abort_idle_q <= {abort_idle_q[0], aborting && units_idle};
+    if (!rst_n) begin
+      aborting_q   <= 1'b0;
+      abort_idle_q <= '0;
+    end else begin
+      aborting_q   <= aborting;
+      abort_idle_q <= {abort_idle_q[0], aborting && aborting_q && units_idle};
+    end
   end
 
   a_abort_done_fresh :
@@ -173,6 +187,7 @@ bind bdn_job_ctrl bdn_job_ctrl_check u_job_ctrl_check (
     .complete       (complete),
     .job_drain      (job_drain),
     .job_abort      (job_abort),
+    .job_abort_issue(job_abort_issue),
     .armed          (armed_q),
     .aborting       (aborting_q),
     .ctrl_arm       (ctrl_arm),

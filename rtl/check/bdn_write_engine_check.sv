@@ -12,6 +12,7 @@ module bdn_write_engine_check
     input logic                            rst_n,
     input logic          [  TIMEOUT_W-1:0] write_timeout,
     input logic                            job_abort,
+    input logic                            job_abort_issue,
     input logic                            aw_load_retry,
     input logic                            wre_hdr_valid,
     input data_ack_t                       wre_hdr_ack,
@@ -256,9 +257,9 @@ module bdn_write_engine_check
   assert property (@(posedge clk) !rst_n && reset_held_q |-> !m_axi_awvalid && !m_axi_wvalid && !wre_hdr_valid
                                               && !wre_job_fault_valid && !wre_hdr_done_valid);
 
-  // No retry enters the AW stage once the abort is seen
+  // No retry enters the AW stage from the CTRL.abort write on
   assert_abort_no_retry :
-  assert property (@(posedge clk) disable iff (!rst_n) job_abort |-> !aw_load_retry);
+  assert property (@(posedge clk) disable iff (!rst_n) job_abort || job_abort_issue |-> !aw_load_retry);
 
   assert_fault_cause :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -274,6 +275,7 @@ bind bdn_write_engine bdn_write_engine_check #(
     .rst_n              (rst_n),
     .write_timeout      (job_desc.write_timeout),
     .job_abort          (job_abort),
+    .job_abort_issue    (job_abort_issue),
     .aw_load_retry      (aw_load && track_retry[pick_index_q]),
     .wre_hdr_valid      (wre_hdr_valid),
     .wre_hdr_ack        (wre_hdr_ack),

@@ -19,6 +19,7 @@ module bdn_fetch
     input logic      job_start,
     input logic      job_drain,
     input logic      job_abort,
+    input logic      job_abort_issue,
 
     // Codec tile requests
     input  logic      apt_fch_valid,
@@ -233,6 +234,7 @@ module bdn_fetch
       .clk                     (clk),
       .rst_n                   (rst_n),
       .job_desc                (job_desc),
+      .job_abort_issue         (job_abort_issue),
       .prefetch_tracker_valid  (prefetch_tracker_valid),
       .prefetch_tracker_request(prefetch_tracker_request),
       .tracker_prefetch_ready  (tracker_prefetch_ready),

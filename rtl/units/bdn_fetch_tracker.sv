@@ -15,6 +15,7 @@ module bdn_fetch_tracker
     /* verilator lint_off UNUSEDSIGNAL */  // bases and the timeout only
     input job_desc_t job_desc,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic      job_abort_issue,
 
     // Read requests
     input  logic          prefetch_tracker_valid,
@@ -94,6 +95,7 @@ module bdn_fetch_tracker
   logic [TRACKER_W-1:0] free_tracker;
   logic free_found;
   logic ar_load;
+  logic request_open;
   logic request_fire;
   logic ar_fire;
   logic [TRACKER_W-1:0] ar_tracker;
@@ -167,12 +169,14 @@ module bdn_fetch_tracker
     end
   end
 
+  // The sources see the abort a cycle after the CTRL write, so the hand-over
+  // is closed from the write itself
   assign ar_load = !m_axi_arvalid || m_axi_arready;
-  assign request_fire = request_valid && free_found && ar_load;
-  assign tracker_miss_ready = free_found && ar_load;
-  assign tracker_verify_ready = free_found && ar_load && !miss_tracker_valid;
-  assign tracker_prefetch_ready = free_found && ar_load && !miss_tracker_valid
-      && !verify_tracker_valid;
+  assign request_open = free_found && ar_load && !job_abort_issue;
+  assign request_fire = request_valid && request_open;
+  assign tracker_miss_ready = request_open;
+  assign tracker_verify_ready = request_open && !miss_tracker_valid;
+  assign tracker_prefetch_ready = request_open && !miss_tracker_valid && !verify_tracker_valid;
   assign ar_fire = m_axi_arvalid && m_axi_arready;
   assign ar_tracker = m_axi_arid[DRAM_ID_W-1:1];
 

@@ -3,9 +3,10 @@
 // the running job completes, which is when its written-tile bitmap is full and
 // every unit has been idle for two cycles. Each job carries a frame parity
 // that the aperture compares with address bit 25, so accesses of the next
-// frame wait and late repeats of a finished frame are refused. Abort stops new
-// work from the cycle of the CTRL write and ends once every unit has been idle
-// for two cycles inside it. Faults from all units are merged into one log that
+// frame wait and late repeats of a finished frame are refused. Abort stops the
+// hand-over of new DRAM requests from the cycle of the CTRL write, reaches the
+// units one cycle later and ends once every unit has been idle for two cycles
+// after that. Faults from all units are merged into one log that
 // software pops through FAULT_LOG, after a filter that keeps the first
 // reference fault of each tile in the job.
 
@@ -36,6 +37,7 @@ module bdn_job_ctrl
     output logic                              job_apt_parity,
     output logic                              job_drain,
     output logic                              job_abort,
+    output logic                              job_abort_issue,
     input  logic                              apt_job_tile_valid,
     input  tile_pos_t                         apt_job_tile_pos,
     input  logic                              apt_job_idle,
@@ -79,7 +81,7 @@ module bdn_job_ctrl
   logic units_idle;
   logic [1:0] idle_q;
   logic settled;
-  logic [1:0] abort_age_q;
+  logic [2:0] abort_age_q;
   logic closable;
   logic [1:0] closing_q;
   logic complete;
@@ -130,14 +132,14 @@ module bdn_job_ctrl
   end
 
   // An idle flag misses a request that is handed over in its own cycle, so
-  // the abort ends only on samples taken once it had reached every unit.
+  // the abort ends only on samples taken a cycle after it reached the units.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) abort_age_q <= '0;
-    else abort_age_q <= {abort_age_q[0] && aborting_q, aborting_q};
+    else abort_age_q <= {abort_age_q[1:0] & {2{aborting_q}}, aborting_q};
   end
 
   assign complete = closable && closing_q[1];
-  assign abort_done = aborting_q && settled && abort_age_q[1];
+  assign abort_done = aborting_q && settled && abort_age_q[2];
   assign start_now = (armed_q || ctrl_arm) && !aborting_q && !ctrl_abort && (!active_q || complete);
 
   // Sequencing
@@ -180,9 +182,11 @@ module bdn_job_ctrl
   assign job_desc = active_desc_q;
   assign job_active = active_q;
   assign job_start = start_q;
-  // The units see the abort from the access cycle of the CTRL write, so no
-  // source hands a new DRAM request to its channel after that cycle
-  assign job_abort = aborting_q || ctrl_abort;
+  // Only the hand-over of new DRAM requests sees the abort in the access
+  // cycle of the CTRL write. The units take it from the flop, to keep the APB
+  // decode off their paths.
+  assign job_abort = aborting_q;
+  assign job_abort_issue = aborting_q || ctrl_abort;
   assign job_drain = active_q && bitmap_full;
   assign job_apt_parity = active_parity_q;
 

@@ -22,6 +22,7 @@ module bdn_write_engine
     input  job_desc_t                       job_desc,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                            job_abort,
+    input  logic                            job_abort_issue,
     input  logic                            cmp_wre_valid,
     input  record_word_t                    cmp_wre_word,
     output logic                            wre_cmp_ready,
@@ -448,10 +449,10 @@ module bdn_write_engine
     end
   end
 
-  // A retry still in the pick stage when the abort comes never reaches AW.
-  // The abort only gates the AW stage load, and the pick stage frees as if
+  // A retry still in the pick stage when the abort comes never reaches AW,
+  // from the cycle of the CTRL write on. The abort only gates the AW stage load, and the pick stage frees as if
   // it had advanced, to keep the abort off the issue arbiter's path.
-  assign pick_cancel = pick_valid_q && track_retry[pick_index_q] && job_abort;
+  assign pick_cancel = pick_valid_q && track_retry[pick_index_q] && job_abort_issue;
   assign aw_advance = pick_valid_q && (!aw_valid_q || m_axi_awready) && burst_push_ready;
   assign aw_load = aw_advance && !pick_cancel;
   assign pick_load = (!pick_valid_q || aw_advance) && (track_issue_request != '0);

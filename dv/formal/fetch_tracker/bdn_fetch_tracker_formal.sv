@@ -10,6 +10,7 @@ module bdn_fetch_tracker_formal
 ) (
     input logic                           clk,
     input logic                           rst_n,
+    input logic                           job_abort_issue,
     input logic                           prefetch_tracker_valid,
     input read_request_t                  prefetch_tracker_request,
     input logic                           miss_tracker_valid,
@@ -92,6 +93,7 @@ module bdn_fetch_tracker_formal
       .clk                     (clk),
       .rst_n                   (rst_n),
       .job_desc                (job_desc),
+      .job_abort_issue         (job_abort_issue),
       .prefetch_tracker_valid  (prefetch_tracker_valid),
       .prefetch_tracker_request(prefetch_tracker_request),
       .tracker_prefetch_ready  (tracker_prefetch_ready),

@@ -11,6 +11,7 @@ module bdn_write_engine_formal
 ) (
     input logic                         clk,
     input logic                         job_abort,
+    input logic                         job_abort_issue,
     input logic                         cmp_wre_valid,
     input record_word_t                 cmp_wre_word,
     input logic                         record_tile,
@@ -84,6 +85,7 @@ module bdn_write_engine_formal
       .rst_n              (rst_n),
       .job_desc           (job_desc),
       .job_abort          (job_abort),
+      .job_abort_issue    (job_abort_issue),
       .cmp_wre_valid      (cmp_wre_valid),
       .cmp_wre_word       (cmp_wre_word),
       .wre_cmp_ready      (wre_cmp_ready),
@@ -226,6 +228,7 @@ module bdn_write_engine_formal
     assume (cmp_wre_word.pos.row == '0);
     assume (cmp_wre_word.pos.col == COL_W'(record_tile));
     assume (hdr_wre_line.addr[DRAM_ADDR_W-1:12] == (DRAM_ADDR_W - 12)'(1));
+    if (job_abort) assume (job_abort_issue);
     if (m_axi_bvalid) begin
       assume (32'(m_axi_bid) < IDS);
       assume (!expire[bid]);
@@ -248,7 +251,7 @@ module bdn_write_engine_formal
         end
       end
       // No retry enters the AW stage in a cycle of the abort
-      if (job_abort) assert (!(u_wre.aw_load && u_wre.track_retry[u_wre.pick_index_q]));
+      if (job_abort_issue) assert (!(u_wre.aw_load && u_wre.track_retry[u_wre.pick_index_q]));
     end
   end
 

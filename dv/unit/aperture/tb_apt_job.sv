@@ -62,6 +62,7 @@ module tb_apt_job;
   logic job_apt_parity;
   logic job_drain;
   logic job_abort;
+  logic job_abort_issue;
   logic apt_cmp_valid;
   tile_xfer_t apt_cmp_xfer;
   logic cmp_apt_ready;
@@ -125,6 +126,7 @@ module tb_apt_job;
       .job_apt_parity       (job_apt_parity),
       .job_drain            (job_drain),
       .job_abort            (job_abort),
+      .job_abort_issue      (job_abort_issue),
       .apt_job_tile_valid   (apt_job_tile_valid),
       .apt_job_tile_pos     (apt_job_tile_pos),
       .apt_job_idle         (apt_job_idle),

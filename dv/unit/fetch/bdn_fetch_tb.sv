@@ -155,6 +155,7 @@ module bdn_fetch_tb;
       .job_start              (job_start),
       .job_drain              (job_drain),
       .job_abort              (job_abort),
+      .job_abort_issue        (job_abort),
       .apt_fch_valid          (apt_fch_valid),
       .apt_fch_pos            (apt_fch_pos),
       .fch_apt_ready          (fch_apt_ready),

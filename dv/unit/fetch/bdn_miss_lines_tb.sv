@@ -95,6 +95,7 @@ module bdn_miss_lines_tb;
       .clk                     (clk),
       .rst_n                   (rst_n),
       .job_desc                (job_desc),
+      .job_abort_issue         (1'b0),
       .prefetch_tracker_valid  (1'b0),
       .prefetch_tracker_request('0),
       .tracker_prefetch_ready  (tracker_prefetch_ready),

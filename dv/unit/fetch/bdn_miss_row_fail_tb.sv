@@ -89,6 +89,7 @@ module bdn_miss_row_fail_tb;
       .clk                     (clk),
       .rst_n                   (rst_n),
       .job_desc                (job_desc),
+      .job_abort_issue         (1'b0),
       .prefetch_tracker_valid  (prefetch_tracker_valid),
       .prefetch_tracker_request(prefetch_tracker_request),
       .tracker_prefetch_ready  (tracker_prefetch_ready),

@@ -96,6 +96,7 @@ module tb_fetch_verify;
       .clk                     (clk),
       .rst_n                   (rst_n),
       .job_desc                (job_desc),
+      .job_abort_issue         (job_abort),
       .prefetch_tracker_valid  (1'b0),
       .prefetch_tracker_request('0),
       .tracker_prefetch_ready  (),

@@ -60,6 +60,7 @@ module tb_write_path;
       .rst_n              (rst_n),
       .job_desc           (job_desc),
       .job_abort          (job_abort),
+      .job_abort_issue    (job_abort),
       .cmp_wre_valid      (cmp_wre_valid),
       .cmp_wre_word       (cmp_wre_word),
       .wre_cmp_ready      (wre_cmp_ready),
