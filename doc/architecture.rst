@@ -336,7 +336,11 @@ record is out.
 During an abort, a fill or miss read that has not yet reached a tracker is
 dropped, a miss entry that still needs a read or a lookup fails, and the
 requests waiting on either are concealed with SLVERR. The drain therefore
-waits only for reads already issued.
+waits only for reads already issued. The tracker pool takes no request from
+the cycle of the ``CTRL.abort`` access on, and the prefetcher, the miss buffer
+and the verify unit see the abort from the next cycle. Job control's decode
+of the APB write therefore drives only the pool's acceptance and the write
+engine's pick stage, not the units.
 
 Trackers and generations
 ------------------------

@@ -620,9 +620,12 @@ Writing ``CTRL.abort`` ends the active job and drops a job armed in the
 shadow, so ``STATUS.armed`` clears. While ``STATUS.aborting`` is set, new
 codec bursts are refused as described under Aperture. A read taken before the
 abort returns every tile either with its data and OKAY or with the
-concealment values and SLVERR on every beat. The abort takes effect in the
-cycle of the ``CTRL.abort`` access, and no DRAM read address is presented
-after that cycle unless it was already presented in it. A write taken before
+concealment values and SLVERR on every beat. New DRAM requests stop in the
+cycle of the ``CTRL.abort`` access, so no DRAM read address and no write retry
+is presented after that cycle unless it was already presented in it. The rest
+of the block takes the abort from the next cycle, in which ``STATUS.aborting``
+is set, so a codec burst presented in the access cycle is handled as before
+the abort. A write taken before
 the abort is still compressed and
 answered, its record is written to DRAM and its header follows the record's
 OKAY as usual, so every tile in DRAM stays consistent with its header. No
