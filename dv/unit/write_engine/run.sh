@@ -50,7 +50,7 @@ run() {
   shift
   if "$sim" "$@" ${VERILATOR_COVERAGE_FLAGS:+"+verilator+coverage+file+$build/$name.coverage.dat"} \
     >"$build/$name.log" 2>&1 && grep -q '^PASS' "$build/$name.log"; then
-    echo "pass  $name: $(grep -E '^(records|headers|send|lookups|writes)' "$build/$name.log" | tr '\n' ' ')"
+    echo "pass  $name: $(grep -E '^(records|headers|send|lookups|writes|cancels)' "$build/$name.log" | tr '\n' ' ')"
   else
     echo "FAIL  $name (see $build/$name.log)"
     failed=1
@@ -117,6 +117,14 @@ run abort_line_retry_s23 +seed=23 +raster=1 +records=200 +gap=0 +stall=0 +aw_sta
   +invalidate=0 +timeout=2000 +line_error=100 +abort_on=line
 run abort_retry_mixed_s24 +seed=24 +raster=1 +records=300 +gap=0 +stall=20 +aw_stall=90 \
   +timeout=400 +error=10 +drop=3 +late=3 +abort_on=record
+# Each abort comes with a retry in the pick stage or in the cycle it is
+# granted, and ends once the units are idle. The retry must be cancelled
+# there and its ID given back to the pool. Record retries in the first run,
+# header line retries in the second.
+run abort_pick_cancel_s25 +seed=25 +raster=1 +records=300 +gap=0 +stall=20 +aw_stall=90 \
+  +timeout=400 +error=15 +drop=3 +abort_on=pick +min_cancels=10
+run abort_pick_cancel_line_s26 +seed=26 +raster=1 +records=300 +gap=0 +stall=20 +aw_stall=90 \
+  +timeout=400 +line_error=40 +abort_on=pick +min_cancels=5
 
 # Header cache against vectors from the model's header checks
 sim=$build/obj_cache/tb_header_cache

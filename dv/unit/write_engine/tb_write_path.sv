@@ -12,7 +12,10 @@ module tb_write_path;
   job_desc_t job_desc;
   logic job_start = 1'b0;
   logic job_drain = 1'b0;
-  logic job_abort;
+  logic job_abort = 1'b0;
+  logic job_abort_issue;
+  logic abort_request = 1'b0;
+  logic abort_release = 1'b0;
 
   logic cmp_wre_valid;
   record_word_t cmp_wre_word;
@@ -55,12 +58,28 @@ module tb_write_path;
 
   always #1.25 clk = !clk;
 
+  // Abort as job control drives it. The issue gate closes in the cycle of the
+  // CTRL write and the registered flag follows a cycle later. Both drop
+  // together when the abort ends.
+  assign job_abort_issue = job_abort || abort_request;
+
+  always @(posedge clk) begin
+    if (abort_request) begin
+      job_abort <= 1'b1;
+      abort_request <= 1'b0;
+    end
+    if (abort_release) begin
+      job_abort <= 1'b0;
+      abort_release <= 1'b0;
+    end
+  end
+
   bdn_write_engine u_write_engine (
       .clk                (clk),
       .rst_n              (rst_n),
       .job_desc           (job_desc),
       .job_abort          (job_abort),
-      .job_abort_issue    (job_abort),
+      .job_abort_issue    (job_abort_issue),
       .cmp_wre_valid      (cmp_wre_valid),
       .cmp_wre_word       (cmp_wre_word),
       .wre_cmp_ready      (wre_cmp_ready),
@@ -134,7 +153,9 @@ module tb_write_path;
   int abort_at = -1;
   int abort_hold = 0;
   string abort_on = "";
-  longint abort_cycle = -1;
+  logic fault_aborts = 1'b0;
+  logic pick_aborts = 1'b0;
+  int min_cancels = 0;
   int aw_stall_percent = -1;
   int line_error_percent = -1;
   int switch_at = -1;
@@ -260,10 +281,21 @@ module tb_write_path;
     expected_lost.delete();
     seen_lost_faults.delete();
     memory.delete();
+    foreach (forgotten_aw[id]) forgotten_aw[id] = -(longint'(1) << 40);
     acks = 0;
     lines_done = 0;
     resets++;
     rst_n = 1'b1;
+  endtask
+
+  // Abort requests from the falling edge. The end waits for the flag, so a
+  // short abort still shows the units a cycle of job_abort.
+  task automatic raise_abort();
+    abort_request = 1'b1;
+  endtask
+
+  task automatic end_abort();
+    if (job_abort) abort_release = 1'b1;
   endtask
 
   // The flood ends when the engine has been idle for ten write timeouts, so
@@ -298,8 +330,9 @@ module tb_write_path;
     int mode_pick;
     int sectors;
     for (int index = 0; index < records; index++) begin
-      if (index == abort_at) job_abort = 1'b1;
-      if (abort_hold != 0 && job_abort) break;
+      if (index == abort_at) raise_abort();
+      if (abort_hold != 0 && job_abort_issue) break;
+      while (pick_aborts && job_abort_issue) @(negedge clk);
       if (index == switch_at) switch_job();
       if (index == reset_at) reset_models();
       if (flood > 0 && index == flood) end_flood();
@@ -344,7 +377,7 @@ module tb_write_path;
         while (!wre_cmp_ready) @(negedge clk);
         @(negedge clk);
         cmp_wre_valid = 1'b0;
-        if (abort_hold == 0) job_abort = 1'b0;
+        if (abort_hold == 0 && !pick_aborts) end_abort();
       end
     end
   endtask
@@ -356,6 +389,7 @@ module tb_write_path;
     int beats;
     longint number;
     longint aw_rise;
+    logic aw_gated;
   } burst_t;
 
   typedef struct {
@@ -383,20 +417,96 @@ module tb_write_path;
   int shared_writes = 0;
   logic flood_active = 1'b0;
   longint aw_rise = 0;
+  logic aw_gated = 1'b0;
   logic aw_waiting = 1'b0;
+  logic issue_gate_q = 1'b0;
+
+  // Retries cancelled in the pick stage, as the engine, the tracker and the ID
+  // pool each see them
+  // Record entries and line slots
+  localparam int unsigned WRITES = RECORD_ENTRIES + 4;
+
+  logic [WRITES-1:0] tracker_cancel;
+  int pick_cancels = 0;
+  int line_cancels = 0;
+  int tracker_cancels = 0;
+  int pool_cancels = 0;
+
+  for (genvar write = 0; write < WRITES; write++) begin : g_tracker_cancel
+    assign tracker_cancel[write] = u_write_engine.g_tracker[write].u_tracker.issue_cancel &&
+        u_write_engine.g_tracker[write].u_tracker.retry_end;
+  end
+
+  // The owed count of a cancelled ID is checked a cycle later against the
+  // writes on that ID that DRAM still owes, in the AW stage or in the pick
+  // stage. Near the end of the reuse window the pool may or may not still
+  // count a write, and a count of three stays until expiry, so those checks
+  // are skipped.
+  logic cancel_check_pending = 1'b0;
+  logic [DRAM_ID_W-1:0] cancel_check_id;
+  longint forgotten_aw[1<<DRAM_ID_W];
+  int id_checks = 0;
+  int id_checks_skipped = 0;
+
+  function automatic void check_cancel_id();
+    int expected;
+    logic [1:0] owed_count;
+    logic doubtful;
+    if (cancel_check_pending) begin
+      expected = 0;
+      doubtful = (forgotten_aw[cancel_check_id] + 10 * longint'(timeout) > cycle);
+      foreach (owed[number]) begin
+        if (owed[number].id == cancel_check_id) begin
+          expected++;
+          if (owed[number].aw_cycle + 7 * longint'(timeout) < cycle) doubtful = 1'b1;
+        end
+      end
+      expected += int'(m_axi_bvalid && (m_axi_bid == cancel_check_id));
+      expected += int'(m_axi_awvalid && (m_axi_awid == cancel_check_id));
+      expected += int'(u_write_engine.pick_valid_q &&
+                       (u_write_engine.pick_id_q == cancel_check_id));
+      owed_count = u_write_engine.u_id_pool.id_owed_q[cancel_check_id];
+      if (doubtful || expected >= 3 || owed_count == 2'd3) begin
+        id_checks_skipped++;
+      end else begin
+        id_checks++;
+        if (owed_count != 2'(expected)) begin
+          $display("ERROR: cancelled ID %0d owes %0d writes in the pool, DRAM owes %0d",
+                   cancel_check_id, owed_count, expected);
+          errors++;
+        end
+      end
+      cancel_check_pending = 1'b0;
+    end
+
+    if (u_write_engine.pick_cancel) begin
+      pick_cancels++;
+      if (u_write_engine.pick_index_q >= RECORD_ENTRIES) line_cancels++;
+      cancel_check_pending = 1'b1;
+      cancel_check_id = u_write_engine.pick_id_q;
+      owed_count = u_write_engine.u_id_pool.id_owed_q[cancel_check_id];
+      if (owed_count == 2'd1 || owed_count == 2'd2) pool_cancels++;
+    end
+    tracker_cancels += $countones(tracker_cancel);
+  endfunction
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cmp_wre_valid && !wre_cmp_ready) stall_cycles <= stall_cycles + 1;
     if (rst_n) begin
-      if (abort_hold != 0 && job_abort && abort_cycle < 0) abort_cycle = cycle;
+      check_cancel_id();
 
-      // AW, with the cycle its AWVALID rose
-      if (m_axi_awvalid && !aw_waiting) aw_rise = cycle;
-      aw_waiting = m_axi_awvalid && !m_axi_awready;
+      // AW, with the cycle its AWVALID rose and whether the issue gate was
+      // closed when the AW stage loaded it
+      if (m_axi_awvalid && !aw_waiting) begin
+        aw_rise  = cycle;
+        aw_gated = issue_gate_q;
+      end
+      aw_waiting   = m_axi_awvalid && !m_axi_awready;
+      issue_gate_q = job_abort_issue;
       if (m_axi_awvalid && m_axi_awready) begin
         bursts.push_back('{id: m_axi_awid, addr: m_axi_awaddr, beats: m_axi_awlen + 1,
-                         number: write_number, aw_rise: aw_rise});
+                         number: write_number, aw_rise: aw_rise, aw_gated: aw_gated});
         foreach (owed[number]) begin
           if (owed[number].id == m_axi_awid) begin
             shared_writes++;
@@ -460,13 +570,18 @@ module tb_write_path;
         foreach (owed[number]) begin
           if (owed[number].aw_cycle + 8 * longint'(timeout) < cycle) gone.push_back(number);
         end
-        foreach (gone[index]) owed.delete(gone[index]);
+        foreach (gone[index]) begin
+          forgotten_aw[owed[gone[index]].id] = owed[gone[index]].aw_cycle;
+          owed.delete(gone[index]);
+        end
         if (owed.num() > owed_peak) owed_peak = owed.num();
       end
     end else begin
       m_axi_bvalid <= 1'b0;
       owed.delete();
       aw_waiting = 1'b0;
+      issue_gate_q = 1'b0;
+      cancel_check_pending = 1'b0;
     end
   end
 
@@ -494,11 +609,11 @@ module tb_write_path;
     endcase
   endfunction
 
-  // A second attempt must have presented AWVALID by the abort cycle
+  // No second attempt is loaded into the AW stage while the issue gate is closed
   function automatic void check_retry(burst_t burst, int attempts);
-    if (abort_cycle >= 0 && burst.aw_rise > abort_cycle && attempts != 0) begin
-      $display("ERROR: retry of %h presented at cycle %0d, after the abort at cycle %0d",
-               burst.addr, burst.aw_rise, abort_cycle);
+    if (burst.aw_gated && attempts != 0) begin
+      $display("ERROR: retry of %h presented at cycle %0d, after the abort closed the issue gate",
+               burst.addr, burst.aw_rise);
       errors++;
     end
   endfunction
@@ -664,6 +779,11 @@ module tb_write_path;
       if (results.size() == 2 && results[1] != RESULT_OKAY) begin
         expected_faults[fault_key(line_first[addr], CAUSE_HEADER_WRITE, 1'b0)]++;
       end
+      // With abort every failed line logs exactly one unrecovered record,
+      // whether or not its retry went out
+      if (!expected_ok && abort_at >= 0) begin
+        expected_lost[fault_key(line_first[addr], CAUSE_HEADER_WRITE, 1'b0)]++;
+      end
       if (!expected_ok) begin
         for (int col = 0; col < 8; col++) begin
           tile_pos_t pos;
@@ -699,7 +819,7 @@ module tb_write_path;
   // The abort follows the first recovered fault of a record or a line write,
   // while its retry waits for the AW channel
   initial begin
-    wait (abort_on != "");
+    wait (fault_aborts);
     forever begin
       @(posedge clk);
       if (rst_n && wre_job_fault_valid && wre_job_fault.recovered &&
@@ -708,7 +828,35 @@ module tb_write_path;
       end
     end
     @(negedge clk);
-    job_abort = 1'b1;
+    raise_abort();
+  end
+
+  // Pick mode: the abort comes while a retry waits in the pick stage, or in
+  // the cycle the arbiter grants one, in turn. It ends once both units are
+  // idle, and the record source waits for that between records.
+  logic retry_in_pick;
+  logic retry_granted;
+  int   aborts = 0;
+
+  assign retry_in_pick = u_write_engine.pick_valid_q &&
+      u_write_engine.track_retry[u_write_engine.pick_index_q];
+  assign retry_granted = u_write_engine.pick_load && ((u_write_engine.issue_grant &
+      u_write_engine.track_issue_request & u_write_engine.track_retry) != '0);
+
+  initial begin
+    wait (pick_aborts);
+    forever begin
+      @(negedge clk);
+      if (!rst_n || job_abort_issue) continue;
+      if ((aborts % 2 == 0) ? retry_in_pick : retry_granted) begin
+        raise_abort();
+        aborts++;
+        repeat (2) @(negedge clk);
+        while (!(wre_job_idle && hdr_job_idle)) @(negedge clk);
+        end_abort();
+        @(negedge clk);
+      end
+    end
   end
 
   // Faults from both units
@@ -721,6 +869,8 @@ module tb_write_path;
           seen_lost[wre_job_fault.pos]++;
           seen_lost_faults[fault_key(wre_job_fault.pos, wre_job_fault.cause, 1'b0)]++;
         end
+      end else if (!wre_job_fault.recovered) begin
+        seen_lost_faults[fault_key(wre_job_fault.pos, wre_job_fault.cause, 1'b0)]++;
       end
       if (wre_job_fault.tag != job_desc.target_tag) begin
         $display("ERROR: fault tag %h", wre_job_fault.tag);
@@ -769,8 +919,8 @@ module tb_write_path;
   task automatic compare_faults();
     foreach (seen_faults[key]) fault_total += seen_faults[key];
     if (abort_at >= 0) begin
-      // Every lost record logs one unrecovered fault, and no more recovered
-      // faults than failed attempts
+      // Every lost record and every failed line logs one unrecovered fault,
+      // and a record no more recovered faults than failed attempts
       for (int tile = 0; tile < TILES; tile++) begin
         if (seen_lost[tile] != tile_lost[tile] || seen_recovered[tile] > tile_failed[tile]) begin
           $display(
@@ -783,6 +933,12 @@ module tb_write_path;
         if (!seen_lost_faults.exists(key) || seen_lost_faults[key] != expected_lost[key]) begin
           $display("ERROR: fault %s expected %0d times, seen %0d", key, expected_lost[key],
                    seen_lost_faults.exists(key) ? seen_lost_faults[key] : 0);
+          errors++;
+        end
+      end
+      foreach (seen_lost_faults[key]) begin
+        if (!expected_lost.exists(key)) begin
+          $display("ERROR: unexpected fault %s (%0d)", key, seen_lost_faults[key]);
           errors++;
         end
       end
@@ -820,6 +976,7 @@ module tb_write_path;
     void'($value$plusargs("abort_at=%d", abort_at));
     void'($value$plusargs("abort_hold=%d", abort_hold));
     void'($value$plusargs("abort_on=%s", abort_on));
+    void'($value$plusargs("min_cancels=%d", min_cancels));
     void'($value$plusargs("aw_stall=%d", aw_stall_percent));
     void'($value$plusargs("line_error=%d", line_error_percent));
     void'($value$plusargs("switch_at=%d", switch_at));
@@ -837,10 +994,13 @@ module tb_write_path;
     void'($value$plusargs("min_owed=%d", min_owed));
     void'($urandom(seed));
     if (aw_stall_percent < 0) aw_stall_percent = stall_percent;
-    // An abort on a fault is checked as any abort is, and held to the end
+    // An abort on a fault is checked as any abort is, and held to the end.
+    // Pick mode ends each of its aborts itself.
+    pick_aborts  = (abort_on == "pick");
+    fault_aborts = (abort_on != "") && !pick_aborts;
     if (abort_on != "") begin
       abort_at   = records + 1;
-      abort_hold = 1;
+      abort_hold = fault_aborts;
     end
 
     job_desc = '0;
@@ -856,7 +1016,7 @@ module tb_write_path;
     flood_active = (flood > 0);
     cmp_wre_word = '0;
     cmp_wre_valid = 1'b0;
-    job_abort = 1'b0;
+    foreach (forgotten_aw[id]) forgotten_aw[id] = -(longint'(1) << 40);
     for (int tile = 0; tile < TILES; tile++) begin
       header_known[tile] = 1'b0;
       cursor[tile] = 0;
@@ -912,6 +1072,21 @@ module tb_write_path;
     end
     $display("records %0d, acks %0d, data bursts %0d, line bursts %0d, lines done %0d, faults %0d",
              records, acks, data_bursts, line_bursts, lines_done, fault_total);
+    if (pick_aborts || pick_cancels != 0) begin
+      $display("cancels in the pick stage %0d (%0d of lines), tracker %0d, ID pool %0d, aborts %0d",
+               pick_cancels, line_cancels, tracker_cancels, pool_cancels, aborts);
+      $display("cancelled IDs checked %0d, skipped %0d", id_checks, id_checks_skipped);
+    end
+    if (tracker_cancels != pick_cancels) begin
+      $display("ERROR: %0d pick stage cancels, %0d ended in the tracker", pick_cancels,
+               tracker_cancels);
+      errors++;
+    end
+    if (pick_cancels < min_cancels || pool_cancels < min_cancels || id_checks < min_cancels) begin
+      $display("ERROR: at least %0d cancels wanted in the pick stage, the ID pool and the checks",
+               min_cancels);
+      errors++;
+    end
     if (owed_peak < min_owed) begin
       $display("ERROR: at most %0d writes owed at once, at least %0d wanted", owed_peak, min_owed);
       errors++;
