@@ -64,6 +64,20 @@ verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   dv/unit/fetch/bdn_miss_row_fail_tb.sv \
   >"$build/build_row_fail.log" 2>&1 || { tail -40 "$build/build_row_fail.log"; exit 3; }
 
+verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  -j "$(nproc)" -Mdir "$build/obj_held" -o bdn_miss_held_tb ${VERILATOR_COVERAGE_FLAGS:-} \
+  --top-module bdn_miss_held_tb \
+  rtl/bdn_pkg.sv \
+  rtl/units/bdn_fetch_pkg.sv \
+  rtl/lib/bdn_fifo.sv \
+  rtl/lib/bdn_skid.sv \
+  rtl/lib/bdn_ram_1r1w.sv \
+  rtl/units/bdn_fetch_tracker.sv \
+  rtl/units/bdn_fetch_miss.sv \
+  rtl/units/bdn_header_cache.sv \
+  dv/unit/fetch/bdn_miss_held_tb.sv \
+  >"$build/build_held.log" 2>&1 || { tail -40 "$build/build_held.log"; exit 3; }
+
 sim=$build/obj/bdn_fetch_tb
 failed=0
 
@@ -89,6 +103,13 @@ run miss_lines
 # beat of another miss of its line arriving while the lookup is in flight
 sim=$build/obj_row_fail/bdn_miss_row_fail_tb
 run miss_row_fail
+# A second miss of a line looked up around the line's beat, so that its
+# lookup holds the beat and uses it on an absent result. The line is clean,
+# its read fails, or the second tile's header has another reference tag.
+sim=$build/obj_held/bdn_miss_held_tb
+run miss_held_good +line=good
+run miss_held_error +line=error
+run miss_held_tag +line=tag
 sim=$fetch_sim
 
 # Codec faster than DRAM, mostly misses
