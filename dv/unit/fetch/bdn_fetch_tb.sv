@@ -513,7 +513,7 @@ module bdn_fetch_tb;
   bit header_beat_cached[2][MAX_HEIGHT][8];
   bit header_beat_failed[2][MAX_HEIGHT][8];
   logic [1:0] lookup_valid_q;
-  tile_pos_t lookup_pos_q[2];
+  header_lookup_t lookup_result_q;
 
   function automatic header_lookup_t lookup_header(tile_pos_t pos);
     header_lookup_t result;
@@ -541,6 +541,10 @@ module bdn_fetch_tb;
   endfunction
 
   always @(posedge clk) begin
+    // A lookup is answered from the beats taken before its own cycle, as the
+    // header cache does, so it is read here ahead of this cycle's beat
+    lookup_result_q <= lookup_header(fch_hdr_lookup_pos);
+
     if (job_start) begin
       for (int p = 0; p < 2; p++) begin
         for (int r = 0; r < height; r++) begin
@@ -576,10 +580,8 @@ module bdn_fetch_tb;
       end
     end
     lookup_valid_q <= {lookup_valid_q[0], fch_hdr_lookup_valid && rst_n};
-    lookup_pos_q[0] <= fch_hdr_lookup_pos;
-    lookup_pos_q[1] <= lookup_pos_q[0];
     hdr_fch_lookup_valid <= lookup_valid_q[0];
-    hdr_fch_lookup <= lookup_header(lookup_pos_q[0]);
+    hdr_fch_lookup <= lookup_result_q;
   end
 
   // Ring model
