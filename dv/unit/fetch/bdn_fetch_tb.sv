@@ -239,6 +239,23 @@ module bdn_fetch_tb;
 
   // Frame content
 
+  // With +line_hold=K the codec first reads luma tiles 12/4 and 12/5, below
+  // the window, so both miss and share one header line. DRAM holds the line
+  // read of 12/4 and answers it K cycles after the request of 12/5 is
+  // taken, so that 12/5 meets the line's beat at each stage of its lookup.
+  // Tile 12/5 has an invalid header in this mode.
+  localparam tile_pos_t LINE_FIRST = '{plane: 1'b0, row: ROW_W'(12), col: COL_W'(4)};
+  localparam tile_pos_t LINE_SECOND = '{plane: 1'b0, row: ROW_W'(12), col: COL_W'(5)};
+  bit line_hold_mode = $test$plusargs("line_hold");
+
+  function automatic int line_hold_plusarg();
+    int k;
+    if ($value$plusargs("line_hold=%d", k)) return k;
+    return 0;
+  endfunction
+
+  int line_hold_at = line_hold_plusarg();
+
   function automatic int plane_rows(int plane);
     return plane ? height / 2 : height;
   endfunction
@@ -250,6 +267,7 @@ module bdn_fetch_tb;
     header.sectors = SECTORS_W'(1 + (plane * 7 + row * 5 + col * 3) % 6);
     header.tag = REF_TAG;
     if (plane == 0 && row == 2 && col == 5) header.mode = MODE_INVALID;
+    if (line_hold_mode && plane == 0 && row == 12 && col == 5) header.mode = MODE_INVALID;
     header.parity = header_parity(header);
     return header;
   endfunction
@@ -461,6 +479,10 @@ module bdn_fetch_tb;
     if (pause_mode) requests.push_back('{plane: 1'b1, row: ROW_W'(3), col: '0});
     if (sweep_at >= 0 || flight_mode) requests.push_back(SWEEP_TILE);
     if (ahead_mode) requests.push_back(ahead_tile);
+    if (line_hold_mode) begin
+      requests.push_back(LINE_FIRST);
+      requests.push_back(LINE_SECOND);
+    end
     if (tall_mode) begin
       for (int row = 0; row < height / 2; row++) begin
         request_row(0, 2 * row);
@@ -1233,6 +1255,21 @@ module bdn_fetch_tb;
   // goes out first and the fill's K cycles later, with every other response
   // held back meanwhile.
   localparam longint HELD_ON = 64'h7fff_ffff_ffff_ffff;
+
+  // Line hold state. Once the line is let go, only its beat may go out.
+  int line_hold_id = -1;
+  longint line_second_taken = -1;
+  longint line_release = -1;
+  longint line_sent = -1;
+
+  function automatic logic [DRAM_ADDR_W-1:0] line_address(tile_pos_t pos);
+    return {job_desc.reference_header_base[pos.plane], 12'h000}
+        + DRAM_ADDR_W'({pos.row, pos.col[5:3], 4'h0});
+  endfunction
+
+  function automatic bit line_window();
+    return line_release >= 0 && cycle >= line_release && line_sent < 0;
+  endfunction
   int flight_reads = 0;
   int flight_fill_id = -1;
   int flight_verify_id = -1;
@@ -1391,6 +1428,14 @@ module bdn_fetch_tb;
         burst_drop = 1'b0;
         if (burst_count > 0) burst_read(response, burst_drop);
         if (flight_mode) flight_read(response);
+        if (line_hold_mode && line_hold_id < 0 && m_axi_arlen == 8'd0
+            && m_axi_araddr == line_address(
+                LINE_FIRST
+            )) begin
+          response.hold = 0;
+          response.resume = HELD_ON;
+          line_hold_id = int'(m_axi_arid);
+        end
 
         // A lost response never comes back, so its tracker leaves quarantine
         // by the second timeout
@@ -1424,6 +1469,7 @@ module bdn_fetch_tb;
 
       if (m_axi_rvalid && m_axi_rready) begin
         presenting = 1'b0;
+        if (line_window() && responses[present_index].id == line_hold_id) line_sent = cycle;
         responses[present_index].sent++;
         if (!responses[present_index].echo) begin
           if (responses[present_index].replay) replay_started = 1'b1;
@@ -1467,16 +1513,19 @@ module bdn_fetch_tb;
           if (responses[i].due <= cycle && !older_same_id
               && !(responses[i].sent >= responses[i].hold && cycle < responses[i].resume)
               && !(burst_window() && responses[i].resume == 0)
-              && !(flight_window() && !responses[i].flight))
+              && !(flight_window() && !responses[i].flight)
+              && !(line_window() && responses[i].id != line_hold_id))
             eligible.push_back(i);
         end
         m_axi_rvalid <= 1'b0;
-        if (eligible.size() != 0 && (echo_waiting || burst_window() || flight_window() || chance(
+        if (eligible.size() != 0 && (echo_waiting || burst_window() || flight_window()
+            || line_window() || chance(
                 85
             ))) begin
           bit error;
           bit drop;
-          present_index = echo_waiting ? 0 : (burst_window() || flight_window()) ? eligible[0]
+          present_index = echo_waiting ? 0
+              : (burst_window() || flight_window() || line_window()) ? eligible[0]
               : eligible[$urandom%eligible.size()];
           if ($test$plusargs("trace"))
             $display(
@@ -1979,8 +2028,8 @@ module bdn_fetch_tb;
   endtask
 
   initial begin
-    request_gate = (pause_mode || sweep_at >= 0 || burst_count > 0 || flight_mode || ahead_mode)
-        ? 0 : 32'h7fff_ffff;
+    request_gate = (pause_mode || sweep_at >= 0 || burst_count > 0 || flight_mode || ahead_mode
+        || line_hold_mode) ? 0 : 32'h7fff_ffff;
     if (pause_mode) begin
       wait (job_active);
       repeat (PAUSE_CYCLES) @(posedge clk);
@@ -2418,6 +2467,52 @@ module bdn_fetch_tb;
       while (ahead_fill_write < 0 && cycle < 40000) @(posedge clk);
       repeat (5) @(posedge clk);
       request_gate = 32'h7fff_ffff;
+    end
+  end
+
+  // Line hold. The second tile goes out once the first tile's line read is
+  // held, and the line is let go K cycles after the second tile is taken.
+  string line_meet = "never";
+  bit line_held_used = 1'b0;
+
+  initial begin
+    if (line_hold_mode) begin
+      wait (job_active);
+      request_gate = 1;
+      while (line_hold_id < 0 && cycle < 20000) @(posedge clk);
+      request_gate = 2;
+      while (line_second_taken < 0 && cycle < 20000) @(posedge clk);
+      line_release = line_second_taken + line_hold_at;
+      foreach (responses[i]) begin
+        if (responses[i].id == line_hold_id) begin
+          responses[i].due = line_release;
+          responses[i].resume = line_release;
+        end
+      end
+      while (route_count < 2 && cycle < 40000) @(posedge clk);
+      request_gate = 32'h7fff_ffff;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && line_hold_mode) begin
+      if (apt_fch_valid && fch_apt_ready && apt_fch_pos == LINE_SECOND && line_second_taken < 0)
+        line_second_taken = cycle;
+      for (int e = 0; e < MISS_ENTRIES; e++) begin
+        if (u_dut.u_miss.state_q[e] != u_dut.u_miss.MISS_FREE
+            && u_dut.u_miss.pos_q[e] == LINE_SECOND) begin
+          if (u_dut.u_miss.line_fire && u_dut.tracker_event.pos == LINE_FIRST
+              && line_meet == "never") begin
+            if (u_dut.u_miss.line_hold[e]) line_meet = "held by its lookup in flight";
+            else if (u_dut.u_miss.line_late[e]) line_meet = "at its lookup result";
+            else if (u_dut.u_miss.line_take[e]) line_meet = "waiting on the first read";
+            else line_meet = "before its lookup";
+          end
+          if (u_dut.u_miss.lookup_pipe_valid_q[1] && int'(u_dut.u_miss.lookup_pipe_entry_q[1]) == e
+              && u_dut.u_miss.beat_held_q[e] && hdr_fch_lookup.status == LOOKUP_ABSENT)
+            line_held_used = 1'b1;
+        end
+      end
     end
   end
 
@@ -2884,6 +2979,14 @@ module bdn_fetch_tb;
       if (echoes_across == 0) fail("no duplicate went on across a new AR of its ID");
       if (stale_count != echoes_sent + late_count)
         fail($sformatf("%0d stale responses, %0d expected", stale_count, echoes_sent + late_count));
+    end
+    if (line_hold_mode) begin
+      $display(
+          "lines: tile 12/5 met the beat of its line %s, line let go %0d cycles after its request",
+          line_meet, line_hold_at);
+      if (line_hold_id < 0 || line_sent < 0) fail("line hold arrangement not reached");
+      if (line_meet == "held by its lookup in flight" && !line_held_used)
+        fail("the held line beat was not used on the absent lookup result");
     end
     if (real_ring) $display("ring: %0d cycles checked against the model", ring_checks);
     $display(

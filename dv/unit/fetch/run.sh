@@ -266,6 +266,29 @@ for d in 1 3; do
   run "ring_flight_stage_d$d" +seed=$((94 + d)) +rate=20 +flight_stage=$d +real_ring
 done
 
+# A miss line beat while a second miss of the line is looked up. DRAM answers
+# the line read of tile 12/4 K cycles after the codec request of tile 12/5,
+# whose header is invalid, is taken. The second tile then meets the beat
+# before its lookup, held by its lookup in flight, at its lookup result or
+# while it waits on the first read, on the ring model and on the ring RTL.
+for ring in model real; do
+  meets=""
+  for k in 0 1 2 3 4 5; do
+    args="+seed=$((50 + k)) +rate=20 +line_hold=$k"
+    [[ $ring == real ]] && args="$args +real_ring"
+    run "line_hold_${ring}_k$k" $args
+    meets="$meets|$(sed -n 's/^lines: tile 12\/5 met the beat of its line \(.*\), line let go.*/\1/p' \
+      "$build/line_hold_${ring}_k$k.log")"
+  done
+  for meet in "before its lookup" "held by its lookup in flight" "at its lookup result" \
+    "waiting on the first read"; do
+    if [[ "$meets|" != *"|$meet|"* ]]; then
+      echo "FAIL  line hold on the $ring ring never met the line beat $meet"
+      failed=1
+    fi
+  done
+done
+
 # Verify mark of a tile ahead of the prefetcher. The luma walk waits for region
 # space while the codec misses a tile whose row has no row slot yet (row) or
 # whose row is the one being walked (col), and the verify read ends before the
