@@ -64,6 +64,20 @@ verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   dv/unit/fetch/bdn_miss_row_fail_tb.sv \
   >"$build/build_row_fail.log" 2>&1 || { tail -40 "$build/build_row_fail.log"; exit 3; }
 
+verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  -j "$(nproc)" -Mdir "$build/obj_held" -o bdn_miss_held_tb ${VERILATOR_COVERAGE_FLAGS:-} \
+  --top-module bdn_miss_held_tb \
+  rtl/bdn_pkg.sv \
+  rtl/units/bdn_fetch_pkg.sv \
+  rtl/lib/bdn_fifo.sv \
+  rtl/lib/bdn_skid.sv \
+  rtl/lib/bdn_ram_1r1w.sv \
+  rtl/units/bdn_fetch_tracker.sv \
+  rtl/units/bdn_fetch_miss.sv \
+  rtl/units/bdn_header_cache.sv \
+  dv/unit/fetch/bdn_miss_held_tb.sv \
+  >"$build/build_held.log" 2>&1 || { tail -40 "$build/build_held.log"; exit 3; }
+
 sim=$build/obj/bdn_fetch_tb
 failed=0
 
@@ -89,6 +103,13 @@ run miss_lines
 # beat of another miss of its line arriving while the lookup is in flight
 sim=$build/obj_row_fail/bdn_miss_row_fail_tb
 run miss_row_fail
+# A second miss of a line looked up around the line's beat, so that its
+# lookup holds the beat and uses it on an absent result. The line is clean,
+# its read fails, or the second tile's header has another reference tag.
+sim=$build/obj_held/bdn_miss_held_tb
+run miss_held_good +line=good
+run miss_held_error +line=error
+run miss_held_tag +line=tag
 sim=$fetch_sim
 
 # Codec faster than DRAM, mostly misses
@@ -243,6 +264,29 @@ done
 for d in 1 3; do
   run "flight_stage_d$d" +seed=$((90 + d)) +rate=20 +flight_stage=$d
   run "ring_flight_stage_d$d" +seed=$((94 + d)) +rate=20 +flight_stage=$d +real_ring
+done
+
+# A miss line beat while a second miss of the line is looked up. DRAM answers
+# the line read of tile 12/4 K cycles after the codec request of tile 12/5,
+# whose header is invalid, is taken. The second tile then meets the beat
+# before its lookup, held by its lookup in flight, at its lookup result or
+# while it waits on the first read, on the ring model and on the ring RTL.
+for ring in model real; do
+  meets=""
+  for k in 0 1 2 3 4 5; do
+    args="+seed=$((50 + k)) +rate=20 +line_hold=$k"
+    [[ $ring == real ]] && args="$args +real_ring"
+    run "line_hold_${ring}_k$k" $args
+    meets="$meets|$(sed -n 's/^lines: tile 12\/5 met the beat of its line \(.*\), line let go.*/\1/p' \
+      "$build/line_hold_${ring}_k$k.log")"
+  done
+  for meet in "before its lookup" "held by its lookup in flight" "at its lookup result" \
+    "waiting on the first read"; do
+    if [[ "$meets|" != *"|$meet|"* ]]; then
+      echo "FAIL  line hold on the $ring ring never met the line beat $meet"
+      failed=1
+    fi
+  done
 done
 
 # Verify mark of a tile ahead of the prefetcher. The luma walk waits for region
