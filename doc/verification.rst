@@ -207,6 +207,14 @@ Test                      What it checks
                           cycle after ``CTRL.arm``, and arms landing one cycle
                           before, in and after the cycle of a job's completion
                           with the next frame's accesses held
+``abort_takeover``        ``CTRL.abort`` at every offset from 2 cycles before to 4
+                          cycles after the completion of a job that has the next
+                          job armed behind it and the next frame's first write
+                          and read held, with a record read past its timeout
+                          still open at DRAM. The held accesses get SLVERR, the
+                          job counts only when the abort comes after its
+                          completion, and a job armed at ``abort_done`` must
+                          complete
 ``perf_p010``             A 1920x1088 P010 frame with DRAM latency 100 to 250
 ``perf_nv12``             The same at 8 bits, read back in bursts of 32 tiles
 ``campaign_ci``           300 injected faults over full jobs (corrupt records and
