@@ -641,7 +641,10 @@ response, or a timeout). Once every DRAM access has ended, ``IRQ_STATUS.abort_do
 is set and ``STATUS`` reads idle. Faults found during the drain are logged as
 usual. An aborted job is not counted in ``JOB_COUNT``. The next job is
 written and armed as after reset.
-An arm written with the abort, or while it runs, is dropped.
+An arm written with the abort, or while it runs, is dropped. A job that
+has not completed before the cycle of the ``CTRL.abort`` access is aborted,
+even when its completion would fall in that cycle, and the job armed behind
+it does not start.
 With no job active or armed, an abort only sets ``abort_done``.
 
 The interrupt is ``|(IRQ_STATUS & IRQ_MASK)``.
