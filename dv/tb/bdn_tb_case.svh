@@ -205,6 +205,7 @@ class bdn_tb_case;
               rule.resp,
               rule.latency
           ));
+          rule.job = job == null ? -1 : job.index;
           dram_rules.push_back(rule);
         end
         "dram_latency": void'($sscanf(line, "%s %d %d", key, latency_min, latency_max));

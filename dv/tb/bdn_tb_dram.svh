@@ -4,13 +4,15 @@
 // kind (W or R), address and the how-many-th access of that address it is
 // (0 for every access). A negative response drops the transaction, so it is
 // never answered. The latency of a W rule counts from the write's last data
-// beat, that of a WA rule from its address handshake.
+// beat, that of a WA rule from its address handshake. job is the index of
+// the job that lists the rule in the case.
 typedef struct {
   string  kind;
   longint addr;
   int     nth;
   int     resp;
   int     latency;
+  int     job;
 } bdn_tb_dram_rule_t;
 
 class bdn_tb_dram_txn;
@@ -89,6 +91,12 @@ class bdn_tb_dram;
   int                                         delay_pct;
   int                                         delay_cycles;
 
+  // Write address hold: once aw_hold_pass addresses of aw_hold_addr have
+  // been taken, the next one is kept waiting until aw_hold_addr is cleared.
+  // Every other address is taken one cycle after it is presented.
+  longint                                     aw_hold_addr;
+  int                                         aw_hold_pass;
+
   // Channel state
   bdn_tb_dram_txn                             aw_queue                       [$];
   bdn_tb_wbeat_t                              w_beats                        [$];
@@ -127,6 +135,8 @@ class bdn_tb_dram;
     write_drop_pct = 0;
     delay_pct = 0;
     delay_cycles = 0;
+    aw_hold_addr = -1;
+    aw_hold_pass = 0;
     errors = 0;
     read_bursts = 0;
     write_bursts = 0;
@@ -496,6 +506,7 @@ class bdn_tb_dram;
   endfunction
 
   virtual function void tick(longint cycle);
+    bit aw_ready;
     now = cycle;
 
     // Write address and data
@@ -513,6 +524,7 @@ class bdn_tb_dram;
       check_id(txn);
       aw_queue.push_back(txn);
       write_bursts++;
+      if (txn.addr == aw_hold_addr && aw_hold_pass > 0) aw_hold_pass--;
     end
     if (vif.wvalid && vif.wready) begin
       bdn_tb_wbeat_t beat;
@@ -649,9 +661,15 @@ class bdn_tb_dram;
         r_busy = 1'b1;
       end
     end
-    vif.rvalid  <= r_busy;
+    vif.rvalid <= r_busy;
 
-    vif.awready <= rng.percent(awready_pct);
+    // The draw is made under a hold too, so that the hold shifts no other
+    // random choice
+    aw_ready = rng.percent(awready_pct);
+    if (aw_hold_addr >= 0)
+      aw_ready = vif.awvalid && !vif.awready &&
+          !(longint'(vif.awaddr) == aw_hold_addr && aw_hold_pass == 0);
+    vif.awready <= aw_ready;
     vif.wready  <= rng.percent(wready_pct);
     vif.arready <= rng.percent(arready_pct);
   endfunction
