@@ -50,171 +50,177 @@ Tests
 The tests that CI runs are listed in ``dv/tests/ci_tests.txt`` and run by
 ``make test``. ``make perf`` runs the 1920x1088 measurement.
 
-========================  =========================================================
-Test                      What it checks
-========================  =========================================================
-``smoke_nv12``            An 8-bit frame is written and its DRAM image compared
-                          with the model's, then read back as the next job's
-                          reference and compared tile by tile
-``smoke_p010``            The same at 10 bits
-``readback_hits``         Reads that hit in the ring, merge onto fills and miss
-                          outside the window, with windows advancing in both
-                          planes. Six reads per job are taken 32 to 96 cycles
-                          before the last beat of their tile's fill, and
-                          ``TILES_MERGED`` must grow by at least six
-``fill_end_reads``        Whole-tile reads taken from 4 cycles before to 12 cycles
-                          after the last beat of their tile's prefetch fill, one
-                          offset per tile, at 8 and 10 bits. No tile's record may
-                          be read a second time
-``wrap``                  Regions of 64 sectors, so records straddle each region's
-                          end
-``jobs_back_to_back``     Five jobs through the shadow with format changes from 8
-                          to 10 bits and back
-``latency``               First-beat latency of isolated ring hits, and under
-                          full-rate writes
-``frame_end``             An AR and an AW in the first cycle after the last write
-                          response of a frame with no job armed
-``reset_traffic``         Reset with reads, writes and fills outstanding, then an
-                          AR, an AW and an APB access in the first cycle after it
-``fault_causes_nv12``     Every reference-side cause at 8 bits on luma and chroma
-                          (CRC, length, header parity, reserved bits, mode and
-                          sector count, mode invalid, frame tag, fill read error
-                          and timeout, header row read error and timeout), with
-                          concealment and then with SLVERR
-``fault_causes_p010``     The same at 10 bits
-``fault_misses``          Misses below the windows whose record read fails or
-                          times out, and a failed miss header read, at 8 bits with
-                          concealment and at 10 bits with SLVERR
-``write_faults_p010``     Record writes at 10 bits that time out and recover, fail
-                          twice or time out twice, and a failed header line write,
-                          then the frame read back with SLVERR
-``verify_read``           Headers with two flipped bits that keep their parity
-                          (header cause) and prefixes with flipped length bits
-                          (length cause), at both depths
-``verify_window``         A verify read that ends after its tile's row has left a
-                          32-row chroma window
-``fault_backlog``         Three failed header rows and repeated misses of a
-                          failing tile with the fault log read only at the end,
-                          so that records and overflows count each tile once
-``timeout_stall``         Six fills that fail at job start, while the fault log's
-                          filter is cleared, at a read timeout of 400. The failed
-                          fills hold RREADY low, and no other read may time out
-``timeout_long``          The same at a read timeout of 2000
-``timeout_short``         The same frame at a read timeout of 400 with no DRAM
-                          fault
-``timeout_rready``        The codec's RREADY at 15 percent, a read timeout of 400
-                          and no DRAM fault, at 8 and 10 bits
-``abort_reads``           Abort with 32 DRAM reads outstanding and a write retry
-                          pending, then a job that runs to the end
-``abort_switch``          Abort while a job drains with the next one armed
-``abort_timeouts``        Abort with fills, misses and header row reads whose
-                          responses come just before and just after the timeout
-``stale_response``        A read response sent twice, the copy arriving after the
-                          tracker was given a new tile and before its read was
-                          accepted, or later while the tracker is idle
-``registers``             Reset values, refused accesses, byte strobes, reads that
-                          break each burst rule, the shadow against the active
-                          copy, and an AW and an AR in the first cycle after the
-                          last write response of a frame with a shadow armed
-``counters``              Interrupt handling as firmware does it, then
-                          ``FAULT_COUNT`` and the counter registers against the
-                          logged records and the DRAM traffic
-``region_full``           A luma region that holds two rows of the window while
-                          chroma prefetches its whole window
-``miss_run``              Reads outside the windows only, with runs of three reads
-                          below them that must not move them
-``advance_queue``         Window advances with reads queued behind them
-``miss_burst``            Bursts of 32 tiles of rows the windows have left, so that
-                          every tile misses and the miss buffer fills
-``intra_skip``            A skip far down a 64x2048 frame, then ring hits again,
-                          with their first-beat latency
-``pause_header_row``      A read that moves the chroma window onto row 5 followed
-                          by a codec pause, in which the row's header row and the
-                          window's fills must be read, at both depths and with
-                          failing header rows
-``late_write_reuse``      Record write responses held for four and six write
-                          timeouts, after the write's retry and inside the eight
-                          within which DRAM answers, with OKAY, with SLVERR and
-                          across a job switch, which must be ignored
-``parity_cross``          Accesses of the other parity while the frame is written,
-                          and right after it with the next job armed at the same
-                          parity, all refused with no fault record
-``shadow_rewrite``        The shadow rewritten while armed behind a running job
-``fault_log_race``        A fault log drained by the handler while 384 records
-                          stream in, with every tile read or counted as lost
-``abort_verify``          Abort while verify reads are queued, which must not be
-                          issued and whose tiles log the length cause
-``fault_once_irq``        A corrupt tile read below the window, its interrupt
-                          serviced, then read again below the window, filled
-                          with SLVERR once the window reaches it and read inside
-                          it, none of which may log, count or raise the
-                          interrupt, while a fault of another tile does
-``verify_fill``           Corrupt tiles read as misses while their header row
-                          read is held, and verified while their prefetch fill
-                          is held. Later reads after the fill's end must be
-                          concealed at lookup with no second verify read, and
-                          each tile logs one record
-``verify_ahead``          Corrupt tiles read as misses while their header row
-                          read is held, so that the miss and its verify read
-                          end before the prefetch walk reaches the tile. Reads
-                          after the walk has filled the tile must be concealed
-                          at lookup with no second verify read
-``miss_lines``            Single-tile misses back to back on distinct header
-                          lines far below the windows and on rows the luma
-                          window has left, with DRAM latency 200 to 250, the
-                          miss header responses of twelve misses arriving
-                          together at 8 bits and slow first fills holding
-                          every tracker at 10 bits
-``apb_after_reset``       An APB write set up at the first, second and third
-                          rising edge after reset, each in a reset of its own,
-                          with a codec write and read at the same edge
-``retire_both_planes``    Window moves of both planes within a few reads while a
-                          fill to the retiring rows of each plane is held back,
-                          then skips of both planes down a 64x2048 frame followed
-                          by moves of both while the skipped rows are freed
-``reject_fault_backlog``  Back-to-back rejected single-tile writes while six
-                          failed header rows stream 384 records into a fault
-                          log that is not serviced
-``ecc_saturate``          One bit flipped in every ring word, then the whole
-                          reference read once with isolated reads, and twice
-                          at full rate on five-sector records, with
-                          ``ECC_CORRECTED`` against the words loaded
-``ecc_paced_reads``       One bit flipped in every ring word, then the 8-bit
-                          reference read once as single-tile reads one every
-                          eight cycles, which loads 1.25 corrected words per
-                          cycle, with ``ECC_CORRECTED`` against the words loaded
-``raw_mode_flip``         Raw tiles whose two header mode bits are flipped to
-                          compressed with parity kept, read as misses and from
-                          the ring at 8 and 10 bits, with concealment and with
-                          SLVERR. Each must log cause 3 and be concealed on
-                          every beat
-``write_timeout_change``  A job with a write timeout of 500 whose first record
-                          writes are answered 3,960 cycles after their address,
-                          then a job with a timeout of 100. No write may go out
-                          on an ID that still owes a write of its job's bound,
-                          and no header may land before its data's OKAY
-``write_timeout_drop``    The same with the first job's first record writes
-                          never answered
-``abort_retry_wait``      A record write answered with SLVERR while AWREADY is
-                          rare, and ``CTRL.abort`` two cycles later. The retry
-                          must not be presented, the tile gets a recovered and
-                          an unrecovered cause 9 record and an invalid header
-``abort_sweep``           ``CTRL.abort`` at every offset from 2 to 40 cycles after
-                          ``CTRL.arm`` while the first header row reads go out,
-                          DRAM answering reads after 300 cycles, each followed
-                          by a job armed at ``abort_done`` that must complete
-``arm_first_cycle``       A one-tile write and a one-tile read presented in the
-                          cycle after ``CTRL.arm``, and arms landing one cycle
-                          before, in and after the cycle of a job's completion
-                          with the next frame's accesses held
-``perf_p010``             A 1920x1088 P010 frame with DRAM latency 100 to 250
-``perf_nv12``             The same at 8 bits, read back in bursts of 32 tiles
-``campaign_ci``           300 injected faults over full jobs (corrupt records and
-                          headers, error, dropped and late responses, ring
-                          double-bit errors), checked for tile, cause,
-                          concealment and unaffected data
-``detection_ci``          1,000 random corruptions of 4 to 16 record bits
-========================  =========================================================
+==========================  =========================================================
+Test                        What it checks
+==========================  =========================================================
+``smoke_nv12``              An 8-bit frame is written and its DRAM image compared
+                            with the model's, then read back as the next job's
+                            reference and compared tile by tile
+``smoke_p010``              The same at 10 bits
+``readback_hits``           Reads that hit in the ring, merge onto fills and miss
+                            outside the window, with windows advancing in both
+                            planes. Six reads per job are taken 32 to 96 cycles
+                            before the last beat of their tile's fill, and
+                            ``TILES_MERGED`` must grow by at least six
+``fill_end_reads``          Whole-tile reads taken from 4 cycles before to 12 cycles
+                            after the last beat of their tile's prefetch fill, one
+                            offset per tile, at 8 and 10 bits. No tile's record may
+                            be read a second time
+``wrap``                    Regions of 64 sectors, so records straddle each region's
+                            end
+``jobs_back_to_back``       Five jobs through the shadow with format changes from 8
+                            to 10 bits and back
+``latency``                 First-beat latency of isolated ring hits, and under
+                            full-rate writes
+``frame_end``               An AR and an AW in the first cycle after the last write
+                            response of a frame with no job armed
+``reset_traffic``           Reset with reads, writes and fills outstanding, then an
+                            AR, an AW and an APB access in the first cycle after it
+``fault_causes_nv12``       Every reference-side cause at 8 bits on luma and chroma
+                            (CRC, length, header parity, reserved bits, mode and
+                            sector count, mode invalid, frame tag, fill read error
+                            and timeout, header row read error and timeout), with
+                            concealment and then with SLVERR
+``fault_causes_p010``       The same at 10 bits
+``fault_misses``            Misses below the windows whose record read fails or
+                            times out, and a failed miss header read, at 8 bits with
+                            concealment and at 10 bits with SLVERR
+``write_faults_p010``       Record writes at 10 bits that time out and recover, fail
+                            twice or time out twice, and a failed header line write,
+                            then the frame read back with SLVERR
+``verify_read``             Headers with two flipped bits that keep their parity
+                            (header cause) and prefixes with flipped length bits
+                            (length cause), at both depths
+``verify_window``           A verify read that ends after its tile's row has left a
+                            32-row chroma window
+``fault_backlog``           Three failed header rows and repeated misses of a
+                            failing tile with the fault log read only at the end,
+                            so that records and overflows count each tile once
+``timeout_stall``           Six fills that fail at job start, while the fault log's
+                            filter is cleared, at a read timeout of 400. The failed
+                            fills hold RREADY low, and no other read may time out
+``timeout_long``            The same at a read timeout of 2000
+``timeout_short``           The same frame at a read timeout of 400 with no DRAM
+                            fault
+``timeout_rready``          The codec's RREADY at 15 percent, a read timeout of 400
+                            and no DRAM fault, at 8 and 10 bits
+``abort_reads``             Abort with 32 DRAM reads outstanding and a write retry
+                            pending, then a job that runs to the end
+``abort_switch``            Abort while a job drains with the next one armed
+``abort_timeouts``          Abort with fills, misses and header row reads whose
+                            responses come just before and just after the timeout
+``stale_response``          A read response sent twice, the copy arriving after the
+                            tracker was given a new tile and before its read was
+                            accepted, or later while the tracker is idle
+``registers``               Reset values, refused accesses, byte strobes, reads that
+                            break each burst rule, the shadow against the active
+                            copy, and an AW and an AR in the first cycle after the
+                            last write response of a frame with a shadow armed
+``counters``                Interrupt handling as firmware does it, then
+                            ``FAULT_COUNT`` and the counter registers against the
+                            logged records and the DRAM traffic
+``region_full``             A luma region that holds two rows of the window while
+                            chroma prefetches its whole window
+``miss_run``                Reads outside the windows only, with runs of three reads
+                            below them that must not move them
+``advance_queue``           Window advances with reads queued behind them
+``miss_burst``              Bursts of 32 tiles of rows the windows have left, so that
+                            every tile misses and the miss buffer fills
+``intra_skip``              A skip far down a 64x2048 frame, then ring hits again,
+                            with their first-beat latency
+``pause_header_row``        A read that moves the chroma window onto row 5 followed
+                            by a codec pause, in which the row's header row and the
+                            window's fills must be read, at both depths and with
+                            failing header rows
+``late_write_reuse``        Record write responses held for four and six write
+                            timeouts, after the write's retry and inside the eight
+                            within which DRAM answers, with OKAY, with SLVERR and
+                            across a job switch, which must be ignored
+``parity_cross``            Accesses of the other parity while the frame is written,
+                            and right after it with the next job armed at the same
+                            parity, all refused with no fault record
+``shadow_rewrite``          The shadow rewritten while armed behind a running job
+``fault_log_race``          A fault log drained by the handler while 384 records
+                            stream in, with every tile read or counted as lost
+``abort_verify``            Abort while verify reads are queued, which must not be
+                            issued and whose tiles log the length cause
+``fault_once_irq``          A corrupt tile read below the window, its interrupt
+                            serviced, then read again below the window, filled
+                            with SLVERR once the window reaches it and read inside
+                            it, none of which may log, count or raise the
+                            interrupt, while a fault of another tile does
+``verify_fill``             Corrupt tiles read as misses while their header row
+                            read is held, and verified while their prefetch fill
+                            is held. Later reads after the fill's end must be
+                            concealed at lookup with no second verify read, and
+                            each tile logs one record
+``verify_ahead``            Corrupt tiles read as misses while their header row
+                            read is held, so that the miss and its verify read
+                            end before the prefetch walk reaches the tile. Reads
+                            after the walk has filled the tile must be concealed
+                            at lookup with no second verify read
+``miss_lines``              Single-tile misses back to back on distinct header
+                            lines far below the windows and on rows the luma
+                            window has left, with DRAM latency 200 to 250, the
+                            miss header responses of twelve misses arriving
+                            together at 8 bits and slow first fills holding
+                            every tracker at 10 bits
+``apb_after_reset``         An APB write set up at the first, second and third
+                            rising edge after reset, each in a reset of its own,
+                            with a codec write and read at the same edge
+``retire_both_planes``      Window moves of both planes within a few reads while a
+                            fill to the retiring rows of each plane is held back,
+                            then skips of both planes down a 64x2048 frame followed
+                            by moves of both while the skipped rows are freed
+``reject_fault_backlog``    Back-to-back rejected single-tile writes while six
+                            failed header rows stream 384 records into a fault
+                            log that is not serviced
+``ecc_saturate``            One bit flipped in every ring word, then the whole
+                            reference read once with isolated reads, and twice
+                            at full rate on five-sector records, with
+                            ``ECC_CORRECTED`` against the words loaded
+``ecc_paced_reads``         One bit flipped in every ring word, then the 8-bit
+                            reference read once as single-tile reads one every
+                            eight cycles, which loads 1.25 corrected words per
+                            cycle, with ``ECC_CORRECTED`` against the words loaded
+``raw_mode_flip``           Raw tiles whose two header mode bits are flipped to
+                            compressed with parity kept, read as misses and from
+                            the ring at 8 and 10 bits, with concealment and with
+                            SLVERR. Each must log cause 3 and be concealed on
+                            every beat
+``write_timeout_change``    A job with a write timeout of 500 whose first record
+                            writes are answered 3,960 cycles after their address,
+                            then a job with a timeout of 100. No write may go out
+                            on an ID that still owes a write of its job's bound,
+                            and no header may land before its data's OKAY
+``write_timeout_drop``      The same with the first job's first record writes
+                            never answered
+``abort_retry_wait``        A record write answered with SLVERR while AWREADY is
+                            rare, and ``CTRL.abort`` two cycles later. The retry
+                            must not be presented, the tile gets a recovered and
+                            an unrecovered cause 9 record and an invalid header
+``abort_retry_presented``   ``CTRL.abort`` while DRAM holds AWREADY low for the
+                            retry of a record write that got SLVERR. The retry
+                            must go out with its tile's record once AWREADY
+                            rises, and its OKAY, SLVERR or missing answer decides
+                            the tile's records and header as usual.
+                            ``abort_done`` must wait for that answer or timeout
+``abort_sweep``             ``CTRL.abort`` at every offset from 2 to 40 cycles after
+                            ``CTRL.arm`` while the first header row reads go out,
+                            DRAM answering reads after 300 cycles, each followed
+                            by a job armed at ``abort_done`` that must complete
+``arm_first_cycle``         A one-tile write and a one-tile read presented in the
+                            cycle after ``CTRL.arm``, and arms landing one cycle
+                            before, in and after the cycle of a job's completion
+                            with the next frame's accesses held
+``perf_p010``               A 1920x1088 P010 frame with DRAM latency 100 to 250
+``perf_nv12``               The same at 8 bits, read back in bursts of 32 tiles
+``campaign_ci``             300 injected faults over full jobs (corrupt records and
+                            headers, error, dropped and late responses, ring
+                            double-bit errors), checked for tile, cause,
+                            concealment and unaffected data
+``detection_ci``            1,000 random corruptions of 4 to 16 record bits
+==========================  =========================================================
 
 After every top-level run, the DRAM read trace and the counters read at each
 job end are checked against the tiering model in ``dv/model``: the windows that

@@ -43,9 +43,12 @@ across IDs, while the order within one ID is kept. It checks INCR, 16-byte
 beats, alignment, 4 KiB crossings and WLAST. A case can give chosen
 transactions their own response and latency, picked by address and by how
 many accesses of that address came before (a record write and its retry are
-the first and second write of one slot). The model also checks that a valid
-header only lands after a record write of its own tile with the sector count
-it gives has been answered with OKAY. A header that lands while a newer write
+the first and second write of one slot). It can also hold one write
+address: the writes of a chosen slot after the first are kept waiting with
+AWREADY low, and every other address is taken one cycle after it is
+presented. The model also checks that a valid header only lands after a
+record write of its own tile with the sector count it gives has been
+answered with OKAY. A header that lands while a newer write
 of the same tile is still unanswered is legal (the first of two writes of one
 tile) and is only printed. Only OKAYs of the current job count, because the
 slots of a target buffer forget their earlier OKAYs when a job that writes the
@@ -173,7 +176,8 @@ the aperture's checker in `rtl/check`.
 | `raw_mode_flip` | Raw reference records (5 or 6 sectors, lengths of 32 x d) whose two header mode bits are flipped to compressed with the parity kept, eight tiles per job, read through the miss buffer below 4-row and 2-row windows and from the ring, at 8 and 10 bits with concealment and with SLVERR | A header fault for each tile, and concealment (or SLVERR) on every beat of it |
 | `write_timeout_change` | A 2x2 job with a write timeout of 500 whose first record writes are answered 3,960 cycles after their address, so that every record is written again, then an 8x4 job with a write timeout of 100 armed behind it, whose writes DRAM answers at once while the old answers are still due | No write on an ID that owes a write of the first job, every header after its own data's OKAY, one recovered `write_timeout` record per tile of the first job, both DRAM images |
 | `write_timeout_drop` | The same with the first record writes never answered | As above |
-| `abort_retry_wait` | An 8-bit frame 16 tiles wide written in whole tile rows while DRAM takes a write address about one cycle in a hundred, so that record writes queue in the block. The first record write of luma tile 0/4 gets SLVERR and `CTRL.abort` is written so that its access completes two cycles after the response, then a normal job | No record write of the tile after the abort access and only one in all, its records with cause 9 recovered and then not recovered, no other fault, its header invalid, and the abort checks below |
+| `abort_retry_wait` | An 8-bit frame 16 tiles wide written in whole tile rows while DRAM takes a write address about one cycle in a hundred, so that record writes queue in the block. The first record write of luma tile 0/4 gets SLVERR and `CTRL.abort` is written so that its access completes two cycles after the response, then a normal job | No record write of the tile after the abort access and only one in all, its records with cause 9 recovered and then not recovered, no other fault, its header invalid, and the abort checks below. A retry already presented at the abort access fails the test as a missed timing, because that case is `abort_retry_presented`'s |
+| `abort_retry_presented` | Three 8-bit jobs, each writing whole tile rows up to a failed tile, which is the last one written and gets SLVERR on its first record write. DRAM takes every other write address one cycle after it is presented and holds AWREADY low for the tile's retry, `CTRL.abort` is written while the retry waits there, and AWREADY rises 20 cycles after the access. The retry is answered 3,000 cycles after its data, with OKAY in the first job and with SLVERR in the second, and never in the third, so that it ends after every other DRAM access of the job. Then a normal job | The retry completes its handshake with the model's record and no other write of the tile follows. Records with cause 9 recovered, then nothing after the OKAY, cause 9 not recovered after the SLVERR and cause 10 not recovered after the timeout. The header is the model's after the OKAY and invalid otherwise. With the interrupt masked to `abort_done`, `irq` rises after the retry's response, or at least one write timeout after its address when there is none. The test fails as a missed timing if another DRAM access is still open when the retry ends. The abort checks below |
 | `campaign_ci` | 300 injected faults over 8 jobs (see Fault campaign) | Every fault record, the read data of every reference tile, the target images, `FAULT_COUNT`, `STALE_COUNT` |
 | `detection_ci` | 1,000 corruptions of 4 to 16 record bits over 7 jobs | The same, and the detection figure |
 | `campaign`, `detection` | The full runs of `make campaign`: 5,000 faults over 125 jobs and 10,000 trials over 70 jobs | As above |
@@ -247,9 +251,11 @@ instead of the plain job loop (`abort`, `abort_switch`, `registers`,
 reads after each fill's last beat, in `bdn_tb_verify_ahead.svh`
 `verify_ahead`, whose numbers are the waits before the first later read, in
 `bdn_tb_port_defects.svh` `abort_retry_wait`, whose numbers are the plane, row
-and column of the failed tile, and in `bdn_tb_abort_sweep.svh` `abort_sweep`,
-whose numbers are the first and last offset of the abort from the arm, and
-`arm_first_cycle`), with `scenario_args` as its numbers.
+and column of the failed tile, and `abort_retry_presented`, whose number is
+the delay from the `CTRL.abort` access to the retry's AWREADY, and in
+`bdn_tb_abort_sweep.svh` `abort_sweep`, whose numbers are the first and last
+offset of the abort from the arm, and `arm_first_cycle`), with
+`scenario_args` as its numbers.
 
 The abort checks are: the reads outstanding at the abort return each tile
 whole with OKAY or as concealment with SLVERR, a read and a write presented
