@@ -629,15 +629,20 @@ the abort. A write taken before
 the abort is still compressed and
 answered, its record is written to DRAM and its header follows the record's
 OKAY as usual, so every tile in DRAM stays consistent with its header. No
-write is tried a second time. A failed attempt is logged with the recovered
-bit clear (a first attempt whose retry was still waiting gets its second
-record then, with the cause of the first), and the tile's header is written
-as invalid. A retry whose AWVALID is already high in the cycle of the
-``CTRL.abort`` access completes its handshake, and its response is taken as
-usual. A header line write whose retry is stopped gets its second record of
+write is tried a second time after the access. A failed attempt is logged
+with the recovered bit clear (a first attempt whose retry was still waiting
+gets its second record then, with the cause of the first), and the tile's
+header is written as invalid. A retry whose AWVALID is already high in the
+cycle of the ``CTRL.abort`` access cannot be withdrawn, so it completes its
+handshake and is answered as usual. Its OKAY lets the tile's header be written
+valid and logs nothing more, while an error response or a timeout logs its
+second record with the recovered bit clear and the header is written as
+invalid. A header line write whose retry is stopped gets its second record of
 cause 11 in the same way, and the line is not written again. DRAM reads and
 writes that have been issued are left to end (with their last beat or
-response, or a timeout). Once every DRAM access has ended, ``IRQ_STATUS.abort_done``
+response, or a timeout). A write attempt that timed out still counts as open
+until its late response arrives or one more write timeout has passed. Once
+every DRAM access has ended, ``IRQ_STATUS.abort_done``
 is set and ``STATUS`` reads idle. Faults found during the drain are logged as
 usual. An aborted job is not counted in ``JOB_COUNT``. The next job is
 written and armed as after reset.
