@@ -199,9 +199,19 @@ class bdn_tb_campaign extends bdn_tb_env;
     if (!codec.idle()) error("codec model still has traffic");
     collector.report_lost();
     errors += flip_errors;
+
+    // Write ID check
+    if (dram.id_unchecked > 0)
+      error($sformatf(
+            "%0d DRAM writes fall in no target buffer with a write timeout, so their IDs went unchecked",
+            dram.id_unchecked
+            ));
+    if (dram.id_checked == 0) error("no DRAM write had its ID checked");
     $display(
         "[tb] dram: %0d read bursts, %0d write bursts, %0d responses dropped, %0d reads outstanding at most (late responses included)",
         dram.read_bursts, dram.write_bursts, dram.dropped, dram.max_outstanding_reads);
+    $display("[tb] dram: %0d writes checked for an ID that owes nothing, %0d on an owing ID",
+             dram.id_checked, dram.id_errors);
   endtask
 
   // A trial is detected when its tile logged a record-side cause (CRC or

@@ -64,6 +64,8 @@ class bdn_tb_dram;
   int                                         buffer_timeouts[longint]           [$];
   bdn_tb_dram_txn                             dropped_writes                 [$];
   int                                         id_errors;
+  int                                         id_checked;
+  int                                         id_unchecked;
 
   // Write ID traps (rule kind WT, see trap_write), one state per rule, and
   // the write timeouts within which DRAM answers a write or never does
@@ -144,6 +146,8 @@ class bdn_tb_dram;
     late_responses = 0;
     overlap_errors = 0;
     id_errors = 0;
+    id_checked = 0;
+    id_unchecked = 0;
     fill_end = null;
     reset();
   endfunction
@@ -262,6 +266,8 @@ class bdn_tb_dram;
   function void check_id(bdn_tb_dram_txn txn);
     bdn_tb_dram_txn open    [$];
     bit             held_ids[int];
+    if (txn.write_timeout > 0) id_checked++;
+    else id_unchecked++;
     for (int i = dropped_writes.size() - 1; i >= 0; i--)
     if (now - dropped_writes[i].issued > (longint'(write_reuse_periods) + 1) * longint'(dropped_writes[i].write_timeout) + 16)
       dropped_writes.delete(i);

@@ -57,7 +57,9 @@ still owes an earlier write is an error too, unless every ID owes one. A
 write is owed until its response comes, or until eight write timeouts of the
 job that issued it have passed since its address, whatever the timeout of the
 job running then. The model takes that timeout from the write's target
-buffer, as the shorter of the last two jobs armed on it.
+buffer, as the shorter of the last two jobs armed on it. A write outside every
+target buffer has no timeout and is not checked, and the fault campaign fails
+on such a write.
 
 Responses of one ID keep their order, so a response that is held back holds
 every later write of the same ID behind it, as AXI requires. A write that the
