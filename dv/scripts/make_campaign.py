@@ -100,8 +100,9 @@ class Job:
     def note(self, tag, tile, text):
         self.notes.append(f"note {tag} {tile[0]} {tile[1]} {tile[2]} job {self.index} fault {self.number}: {text}")
 
-    def expect(self, tile, tag, cause, recovered=-1):
-        self.faults.append(f"fault {tile[0]} {tile[1]} {tile[2]} {tile[2]} {tag} {cause} {recovered}")
+    def expect(self, tile, tag, cause, recovered=-1, last_col=None):
+        last_col = tile[2] if last_col is None else last_col
+        self.faults.append(f"fault {tile[0]} {tile[1]} {tile[2]} {last_col} {tag} {cause} {recovered}")
 
     def rule(self, kind, address, nth, resp, latency=None):
         if latency is None:
@@ -263,7 +264,7 @@ class Job:
 
     # Target frame
 
-    def target_fault(self, kind, tile):
+    def target_fault(self, kind, tile, split=False):
         plane, row, col = tile
         tag = self.target_tag
         bases = plane_bases(set_bases(self.target_set))
@@ -275,10 +276,28 @@ class Job:
             attempts = ["drop" if kind == "header_write_drop" else "error"]
             if kind == "header_write_fail":
                 attempts = [("error", "drop")[int(self.rng.integers(0, 2))] for _ in range(2)]
+            text = ""
+            # A split line sits in the plane's last tile row, and the first
+            # record write of one of its later tiles fails as well. Such a
+            # line often goes out in parts at the end of the frame, with the
+            # failed tile's header in a later write than the line's first.
+            if split and self.cols - col > 1:
+                other = (plane, row, col + int(self.rng.integers(1, min(8, self.cols - col))))
+                attempt = ("error", "drop")[int(self.rng.integers(0, 2))]
+                self.rule("W", dram.slot_address(bases[plane], row, other[2]), 1,
+                          DROP if attempt == "drop" else int(self.rng.integers(2, 4)))
+                self.expect(other, tag, outcomes[attempt], 1)
+                self.note(tag, other,
+                          f"record write {attempt} in a failing header line, cause {outcomes[attempt]} expected")
+                text = f", record write of column {other[2]} {attempt}"
+            # The record names the first tile that the failed write carries,
+            # which the testbench takes from the write's strobes. Whether the
+            # second failed write of the line is the first one's retry shows
+            # there too.
             for nth, attempt in enumerate(attempts, 1):
                 self.rule("W", line, nth, DROP if attempt == "drop" else 2)
-                self.expect(tile, tag, cause, 1 if nth == 1 else 0)
-            self.note(tag, tile, f"header line write {'+'.join(attempts)}, cause 11 expected")
+                self.expect(tile, tag, cause, 1 if nth == 1 else -1, col + 7)
+            self.note(tag, tile, f"header line write {'+'.join(attempts)}{text}, cause 11 expected")
             return
         if kind == "write_late":
             latency = int(self.rng.uniform(1.3, 1.7) * self.write_timeout)
@@ -331,19 +350,23 @@ class Job:
                     continue
                 used_reference.update(row_tiles)
             else:
+                split = False
                 if kind.startswith("header_write"):
+                    split = bool(self.rng.integers(0, 2))
+                    if split:
+                        row = self.rows[plane] - 1
                     group = {(plane, row, c) for c in range(col - col % 8, col - col % 8 + 8)}
                     if used_target & group:
                         continue
                     tile = (plane, row, col - col % 8)
                     used_target.update(group)
-                    # The line's other tiles stay free of faults
+                    # No other fault goes into the line
                     used_target.add(("line", plane, row, col // 8))
                 else:
                     if tile in used_target or ("line", plane, row, col // 8) in used_target:
                         continue
                     used_target.add(tile)
-                self.target_fault(kind, tile)
+                self.target_fault(kind, tile, split)
             placed += 1
             self.number = placed
         self.injected = placed

@@ -14,17 +14,25 @@ typedef struct {
 } bdn_tb_dram_rule_t;
 
 class bdn_tb_dram_txn;
-  int           id;
-  longint       addr;
-  int           len;
-  int           beats_done;
-  int           seq;
-  longint       ready;
-  longint       issued;
-  bit     [1:0] resp;
-  bit           drop;
-  bit           late_taken;
-  int           write_timeout;
+  int             id;
+  longint         addr;
+  int             len;
+  int             beats_done;
+  int             seq;
+  longint         ready;
+  longint         issued;
+  bit     [  1:0] resp;
+  bit             drop;
+  bit             late_taken;
+  int             write_timeout;
+  longint         answered;
+
+  // Header line writes only
+  int             first_header;
+  bit     [127:0] line_data;
+  bit     [ 15:0] line_strb;
+  bit             retry;
+  bit             claimed;
 endclass
 
 typedef struct {
@@ -66,6 +74,9 @@ class bdn_tb_dram;
   int                                         id_errors;
   int                                         id_checked;
   int                                         id_unchecked;
+
+  // Header line writes by line address, in issue order
+  bdn_tb_dram_txn                             line_writes[longint]               [$];
 
   // Write ID traps (rule kind WT, see trap_write), one state per rule, and
   // the write timeouts within which DRAM answers a write or never does
@@ -387,6 +398,79 @@ class bdn_tb_dram;
         txn.resp, txn.id, txn.addr, now, age, waiting == "" ? " none" : waiting);
   endfunction
 
+  function bit is_header_line(longint addr);
+    foreach (header_bases[i])
+    if (addr >= header_bases[i] && addr < header_bases[i] + 512 * 128) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // A header line write that got an error response, none, or one past its
+  // write timeout has failed in the block
+  function bit line_write_failed(bdn_tb_dram_txn txn);
+    int limit;
+    limit = (txn.write_timeout > 0 ? txn.write_timeout : write_timeout) - 8;
+    if (txn.drop || txn.resp != 2'b00) return 1'b1;
+    if (limit <= 0) return 1'b0;
+    return (txn.answered >= 0 ? txn.answered : now) - txn.issued >= longint'(limit);
+  endfunction
+
+  // Complete header line write: the first tile it carries and whether it
+  // repeats a failed write of its line
+  function void add_line_write(bdn_tb_dram_txn txn);
+    int count;
+    txn.first_header = -1;
+    for (int h = 7; h >= 0; h--)
+    if (txn.line_strb[2*h+:2] != 2'b00) txn.first_header = int'((txn.addr % 128) / 2) + h;
+    count = line_writes.exists(txn.addr) ? line_writes[txn.addr].size() : 0;
+    if (count > 0) begin
+      bdn_tb_dram_txn newest;
+      newest = line_writes[txn.addr][count-1];
+      txn.retry = newest.line_data == txn.line_data && newest.line_strb == txn.line_strb &&
+          line_write_failed(newest);
+    end
+    line_writes[txn.addr].push_back(txn);
+  endfunction
+
+  // A cause 11 record names the first tile that its failed line write
+  // carries, recovered for a first attempt and not for a retry. Each failed
+  // write of the line issued since since accounts for one record.
+  function bit claim_line_fault(longint line, int col, bit recovered, longint since);
+    if (!line_writes.exists(line)) return 1'b0;
+    foreach (line_writes[line][i]) begin
+      bdn_tb_dram_txn txn;
+      txn = line_writes[line][i];
+      if (txn.claimed || txn.issued < since || !line_write_failed(txn)) continue;
+      if (txn.first_header != col || txn.retry == recovered) continue;
+      txn.claimed = 1'b1;
+      if (col % 8 != 0)
+        $display(
+            "[tb] dram: failed header line write at %010h issued at cycle %0d carries tile %0d first",
+            line,
+            txn.issued,
+            col
+        );
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Failed line writes of a line since a cycle, for an error message
+  function string failed_line_writes(longint line, longint since);
+    string text;
+    text = "";
+    if (line_writes.exists(line))
+      foreach (line_writes[line][i]) begin
+        bdn_tb_dram_txn txn;
+        txn = line_writes[line][i];
+        if (txn.issued < since || !line_write_failed(txn)) continue;
+        text = {text, $sformatf(" cycle %0d first tile %0d", txn.issued, txn.first_header)};
+        if (txn.retry) text = {text, " retry"};
+        if (txn.claimed) text = {text, " logged"};
+      end
+    if (text == "") text = " none";
+    return text;
+  endfunction
+
   // Takes one allowance of a timeout record for a slot: a write of the slot
   // answered late or dropped, or one still unanswered past the timeout
   function bit take_late(longint slot);
@@ -513,6 +597,7 @@ class bdn_tb_dram;
       txn.len = int'(vif.awlen);
       txn.beats_done = 0;
       txn.issued = now;
+      txn.answered = -1;
       txn.write_timeout = issuer_timeout(txn.addr);
       check_burst("AW", txn.id, txn.addr, txn.len, int'(vif.awsize), int'(vif.awburst));
       if (is_record_slot(txn.addr)) check_overlap(txn);
@@ -535,6 +620,10 @@ class bdn_tb_dram;
       beat = w_beats.pop_front();
       write_word(txn.addr + 16 * txn.beats_done, beat.data, beat.strb);
       check_header_line(txn.addr + 16 * txn.beats_done, beat.data, beat.strb);
+      if (txn.beats_done == 0) begin
+        txn.line_data = beat.data;
+        txn.line_strb = beat.strb;
+      end
       if (beat.last != (txn.beats_done == txn.len))
         error($sformatf(
               "W id %0d addr %010h WLAST=%0d on beat %0d of %0d",
@@ -565,12 +654,14 @@ class bdn_tb_dram;
           dropped++;
           note_response(txn, 1'b1);
         end else b_pending.push_back(txn);
+        if (txn.len == 0 && is_header_line(txn.addr)) add_line_write(txn);
       end
     end
 
     // Write response
     if (vif.bvalid && vif.bready) begin
       b_busy = 1'b0;
+      if (b_current != null) b_current.answered = now;
       if (b_current != null && b_current.resp == 2'b00 && slot_newest.exists(
               b_current.addr
           ) && slot_newest[b_current.addr] == b_current.seq)

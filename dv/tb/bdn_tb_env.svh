@@ -28,6 +28,8 @@ class bdn_tb_env;
   int                     logged[string]              [$];
   // Write timeout records taken by slot, recovered ones only
   int                     late_recovered[longint];
+  // Cycle of the last arm of each target tag
+  longint                 armed_at[int];
 
   function new(virtual bdn_tb_apb_if apb_vif, virtual bdn_tb_axi_if #(32, 6, 128) codec_vif,
                virtual bdn_tb_axi_if #(40, 6, 128) dram_vif, virtual bdn_tb_reset_if reset_vif,
@@ -356,6 +358,7 @@ class bdn_tb_env;
           int'(entry[5:0]) >= fault.col_low && int'(entry[5:0]) <= fault.col_high &&
           int'(entry[23:16]) == fault.tag && int'(entry[27:24]) == fault.cause &&
           (fault.recovered < 0 || int'(entry[28]) == fault.recovered)) begin
+        if (fault.cause == 11 && !header_write_fault(entry)) continue;
         $display(
             "[tb] fault logged as expected at cycle %0d: plane %0d row %0d col %0d tag %0d cause %0d recovered %0d",
             cycle, entry[15], entry[14:6], entry[5:0], entry[23:16], entry[27:24], entry[28]);
@@ -385,6 +388,27 @@ class bdn_tb_env;
         return 1'b1;
       end
     end
+    return 1'b0;
+  endfunction
+
+  // A header line write record must name the first tile of a line write
+  // that DRAM failed in its job
+  function bit header_write_fault(bit [31:0] entry);
+    string seen;
+    seen = "";
+    foreach (cfg.jobs[i]) begin
+      longint line;
+      longint since;
+      if (cfg.jobs[i].target_tag != int'(entry[23:16])) continue;
+      line = cfg.set_bases[cfg.jobs[i].target_set][int'(entry[15])] +
+          longint'(entry[14:6]) * 128 + longint'(entry[5:3]) * 16;
+      since = armed_at.exists(cfg.jobs[i].target_tag) ? armed_at[cfg.jobs[i].target_tag] : 0;
+      if (dram.claim_line_fault(line, int'(entry[5:0]), entry[28], since)) return 1'b1;
+      seen = {seen, dram.failed_line_writes(line, since)};
+    end
+    $display(
+        "[tb] cause 11 record for plane %0d row %0d col %0d recovered %0d at cycle %0d fits no failed write of its line, failed writes:%s",
+        entry[15], entry[14:6], entry[5:0], entry[28], cycle, seen);
     return 1'b0;
   endfunction
 
@@ -507,6 +531,7 @@ class bdn_tb_env;
       dram.watch(cfg.set_bases[desc.target_set][plane], cfg.set_bases[desc.target_set][2+plane],
                  desc.write_timeout);
     write_descriptor(desc);
+    armed_at[desc.target_tag] = cycle;
     apb.write(12'h004, 32'h1);
     trace.mark("arm", desc.index, cycle);
     job = make_job(desc);

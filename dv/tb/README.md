@@ -61,6 +61,16 @@ buffer, as the shorter of the last two jobs armed on it. A write outside every
 target buffer has no timeout and is not checked, and the fault campaign fails
 on such a write.
 
+For every header line write the model notes the first tile whose header it
+carries (the lowest header with its strobes set) and whether it repeats a
+failed write of the same line. A write has failed when it got an error
+response, none, or one past the write timeout. An expected `header_write`
+record must name the first tile of a failed write of its line issued since
+its job was armed, with the recovered bit set for a first attempt and clear for a repeat, and
+each failed write accounts for one record. Because the header manager can
+write a line in parts, the named tile need not be the line's first one, and
+the second failed write of a line need not be the first one's retry.
+
 Responses of one ID keep their order, so a response that is held back holds
 every later write of the same ID behind it, as AXI requires. A write that the
 model answers later than the write timeout, or not at all, may time out in the
@@ -307,7 +317,7 @@ list of the interface document for the rest).
 | `ecc_double` | Two bits of the record's first ring word flipped through the RAM model's `test_flip` once the fill has landed. The codec's read of the tile is held until then | 5 |
 | `write_error`, `write_drop`, `write_late` | First attempt of a record write answered with an error, dropped, or answered after 1.3 to 1.7 write timeouts | 9 or 10, recovered |
 | `write_fail` | Both attempts of a record write fail | Two records, the second not recovered, and an invalid header |
-| `header_write_error`, `header_write_drop`, `header_write_fail` | A header line write fails once, or twice | 11 at the first tile whose header the line write carries (the line's first tile), one record per failed attempt |
+| `header_write_error`, `header_write_drop`, `header_write_fail` | The first write of a header line, or the first two, fail. In half of them the line is in the last tile row of its plane, whose lines often go out in parts, and the first record write of a later tile of the line fails too (error response or none) | 11 at the first tile that the failed write carries, one record per failed write (see the DRAM model), and 9 or 10 recovered for the record write |
 
 Every fault record must match an expected one by tile, tag, cause and, for
 write faults, the recovered flag, and every expected record must arrive. The
