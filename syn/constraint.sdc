@@ -37,7 +37,8 @@ if {$::env(DESIGN_NAME) eq $top_design} {
   # A unit or piece built alone faces other pieces, and its reset pin
   # carries the synchronizer's output, timed like any input. The generated
   # budget file gives every port its share of the cycle, so that a path cut
-  # between two pieces fits in one cycle, and a port it does not name gets
+  # between two pieces fits in one cycle, and takes out of the timing a port
+  # that no timed path of the block crosses. A port it does not name gets
   # half. Every input is taken to hold until 50 ps after the clock edge, so
   # every output must hold that long.
   set_driving_cell -lib_cell $port_drive_cell -pin Y $inputs
@@ -47,7 +48,12 @@ if {$::env(DESIGN_NAME) eq $top_design} {
   set_output_delay -max [expr {$clk_period / 2}] -clock clk [all_outputs]
   set_output_delay -min [expr {-$hold_split}] -clock clk [all_outputs]
 
-  set budget_file [file join [file dirname $::env(SDC_FILE)] budgets $::env(DESIGN_NAME).sdc]
+  # make budgets checks the files it has just written in BUDGET_DIR
+  set budget_dir [file join [file dirname $::env(SDC_FILE)] budgets]
+  if {[info exists ::env(BUDGET_DIR)]} {
+    set budget_dir $::env(BUDGET_DIR)
+  }
+  set budget_file [file join $budget_dir $::env(DESIGN_NAME).sdc]
   if {[file exists $budget_file]} {
     source $budget_file
   }
