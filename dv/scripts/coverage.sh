@@ -76,11 +76,17 @@ for unit in "${units[@]}"; do
     missing=1
   fi
 done
+# A known failure stops at its first error before the final write, so its
+# missing data is reported and does not fail the run
 while read -r test seed; do
   [[ -z $test || $test == \#* ]] && continue
   if [[ ! -f $build/tb/$test/coverage.dat ]]; then
-    echo "coverage: no data file for top-level test $test seed $seed"
-    missing=1
+    if grep -v '^#' dv/tests/known_failures.txt 2>/dev/null | cut -f1 | grep -qx "$test"; then
+      echo "coverage: no data file for top-level test $test seed $seed (known failure, see README)"
+    else
+      echo "coverage: no data file for top-level test $test seed $seed"
+      missing=1
+    fi
   fi
 done <dv/tests/ci_tests.txt
 
