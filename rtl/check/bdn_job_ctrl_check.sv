@@ -137,6 +137,11 @@ module bdn_job_ctrl_check
   a_abort_done_fresh :
   assert property (@(posedge clk) disable iff (!rst_n)
                    abort_done |-> aborting && abort_idle_q == 2'b11);
+  // Abort drops the armed job, and an arm during the abort is dropped
+  a_abort_drops_armed :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_abort |=> !armed);
+  a_abort_no_arm :
+  assert property (@(posedge clk) disable iff (!rst_n) aborting |-> !armed);
   a_abort_done_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
                    abort_done |=> !job_active && !armed && !aborting);

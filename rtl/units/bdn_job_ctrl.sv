@@ -6,7 +6,8 @@
 // frame wait and late repeats of a finished frame are refused. Abort stops the
 // hand-over of new DRAM requests from the cycle of the CTRL write, reaches the
 // units one cycle later and ends once every unit has been idle for two cycles
-// after that. Faults from all units are merged into one log that
+// after that. Abort drops the armed descriptor, and an arm written during the
+// abort is dropped too. Faults from all units are merged into one log that
 // software pops through FAULT_LOG, after a filter that keeps the first
 // reference fault of each tile in the job.
 
@@ -160,7 +161,7 @@ module bdn_job_ctrl
         if (start_now) active_q <= 1'b1;
         else if (complete) active_q <= 1'b0;
 
-        if (start_now) armed_q <= 1'b0;
+        if (start_now || ctrl_abort || aborting_q) armed_q <= 1'b0;
         else if (ctrl_arm) armed_q <= 1'b1;
 
         if (ctrl_abort) aborting_q <= 1'b1;
