@@ -461,9 +461,10 @@ IDs in periods of 500 until a cycle comes in which no write is owed. A dropped
 response therefore holds its ID for nine periods at most. When every ID has a
 write owed, the next write takes one of them in turn, and it then fails by
 timeout unless the writes ahead of it are answered first. A count goes no
-higher than three, and a write on an ID at three can only time out. A reset of
-the block must also end the writes outstanding in DRAM, because the counts
-start again at zero.
+higher than three. Responses do not lower a count of three, which stays until
+the ID ages out, because a higher count is not kept, so a write on an ID at
+three can only time out. A reset of the block must also end the writes
+outstanding in DRAM, because the counts start again at zero.
 
 Registers
 ---------
