@@ -492,6 +492,17 @@ class CheckerTest(unittest.TestCase):
         self.assertNotIn("tile (0, 4, 2)", " ".join(late_trace(300)))
         self.assertIn("tile (0, 4, 2)", " ".join(late_trace(500)))
 
+    def append_clean_job(self, trace, index, shift):
+        trace.lines.append(f"arm {index} {shift}")
+        for line in clean_trace().lines[1:]:
+            fields = line.split()
+            if fields[0] == "C":
+                fields[1], fields[2] = str(index), str(int(fields[2]) + shift)
+            else:
+                fields[1] = str(int(fields[1]) + shift)
+            trace.lines.append(" ".join(fields))
+        trace.lines.append(f"done {index} {int(trace.lines[-1].split()[1]) + 100}")
+
     def test_aborted_job(self):
         # Job 0 is aborted after a few reads, job 1 of the shadow is dropped
         # and job 2 runs the clean trace
@@ -499,15 +510,7 @@ class CheckerTest(unittest.TestCase):
         trace.fill_window(0, range(2))
         trace.request(0, 0, 0, WIDTH)
         shift = trace.cycle + 100
-        trace.lines.append(f"arm 2 {shift}")
-        for line in clean_trace().lines[1:]:
-            fields = line.split()
-            if fields[0] == "C":
-                fields[1], fields[2] = "2", str(int(fields[2]) + shift)
-            else:
-                fields[1] = str(int(fields[1]) + shift)
-            trace.lines.append(" ".join(fields))
-        trace.lines.append(f"done 2 {int(trace.lines[-1].split()[1]) + 100}")
+        self.append_clean_job(trace, 2, shift)
         jobs = [spec(), spec(), spec()]
         for index, job_spec in enumerate(jobs):
             job_spec.index = index
@@ -515,6 +518,29 @@ class CheckerTest(unittest.TestCase):
         checker.run()
         self.assertEqual(checker.errors, [])
         self.assertEqual(checker.aborted, {0})
+        self.assertEqual(jobs[2].first_cycle, shift)
+
+    def test_armed_job_dropped_by_abort(self):
+        # Job 1 is armed behind job 0, which is then aborted and still reads
+        # until abort_done. The abort drops job 1, so those reads are job 0's
+        # although they follow the arm of job 1, whose buffers lie elsewhere.
+        trace = TraceBuilder()
+        trace.fill_window(0, range(2))
+        trace.request(0, 0, 0, WIDTH)
+        trace.lines.append(f"arm 1 {trace.cycle}")
+        trace.cycle += 50
+        late_read = trace.cycle
+        trace.header_row(0, 2)
+        shift = trace.cycle + 100
+        self.append_clean_job(trace, 2, shift)
+        jobs = [spec(), spec(), spec()]
+        for index, job_spec in enumerate(jobs):
+            job_spec.index = index
+        jobs[1].reference_bases = (0x7000_0000, 0x7010_0000, 0x7100_0000, 0x7200_0000)
+        checker = readtrace.Checker(jobs, readtrace.parse_trace(trace.lines), counters=False)
+        checker.run()
+        self.assertEqual(checker.errors, [])
+        self.assertEqual([access.job for access in checker.classified if access.cycle == late_read], [0])
         self.assertEqual(jobs[2].first_cycle, shift)
 
     def test_restart(self):

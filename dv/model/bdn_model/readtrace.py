@@ -171,17 +171,22 @@ class Checker:
             running = [spec for spec in self.specs.values() if within(self.trace.armed, spec.index) is not None]
             jobs = [spec for spec in running if within(self.trace.done, spec.index) is not None]
 
-            # A job with no end that is followed by another arm was aborted.
-            # Its accesses have all ended before the next job is armed.
+            # A job with no end that is followed by another arm was aborted,
+            # or dropped by an abort. An arm written while a job or its abort
+            # runs is dropped, so a later job that has an end was armed after
+            # abort_done, and its arm bounds the aborted job's accesses. The
+            # trace has no abort mark, so a job armed in between may have been
+            # dropped or aborted, and either way it is not checked.
             arms = sorted(within(self.trace.armed, spec.index) for spec in running)
+            completed_arms = sorted(within(self.trace.armed, spec.index) for spec in jobs)
             for spec in running:
                 spec.start = within(self.trace.armed, spec.index)
                 spec.aborted = False
                 if spec in jobs:
                     spec.end = within(self.trace.done, spec.index)
                 else:
-                    spec.end = next((cycle for cycle in arms if cycle > spec.start), high)
-                    spec.aborted = spec.end < high
+                    spec.aborted = any(cycle > spec.start for cycle in arms)
+                    spec.end = next((cycle for cycle in completed_arms if cycle > spec.start), high)
                     if spec.aborted:
                         self.aborted.add(spec.index)
             for spec in running:
