@@ -57,9 +57,12 @@ class bdn_tb_dram_echo extends bdn_tb_dram;
   bit             ar_was_valid;
   bit             aw_was_valid;
 
-  // Abort window, from the CTRL.abort access to the next arm
+  // Abort window, from the CTRL.abort access to the next arm. The block
+  // drops an arm written while the abort runs, so a test that writes one
+  // sets keep_window to leave the window open across it.
   virtual bdn_tb_apb_if apb_vif;
   longint         abort_cycle;
+  bit             keep_window;
   longint         arm_cycle;
   longint         aw_since;
   bdn_tb_dram_write write_open[$];
@@ -87,6 +90,7 @@ class bdn_tb_dram_echo extends bdn_tb_dram;
     quiet = 1'b0;
     late_accesses = 0;
     abort_cycle = -1;
+    keep_window = 1'b0;
     arm_cycle = -1;
     aw_since = 0;
     ar_was_valid = 1'b0;
@@ -244,7 +248,7 @@ class bdn_tb_dram_echo extends bdn_tb_dram;
     if (apb_vif.pwdata[1]) begin
       abort_cycle = now;
       $display("[tb] dram: CTRL.abort access at cycle %0d", now);
-    end else if (apb_vif.pwdata[0]) begin
+    end else if (apb_vif.pwdata[0] && !keep_window) begin
       abort_cycle = -1;
       arm_cycle = now;
     end

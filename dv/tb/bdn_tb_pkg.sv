@@ -28,6 +28,7 @@ package bdn_tb_pkg;
   `include "bdn_tb_port_defects.svh"
   `include "bdn_tb_abort_sweep.svh"
   `include "bdn_tb_abort_takeover.svh"
+  `include "bdn_tb_abort_armed.svh"
   `include "bdn_tb_campaign.svh"
 
 endpackage

@@ -152,7 +152,7 @@ module bdn_tb_top;
       $fatal(1, "case");
     end
     if (cfg.scenario != "") begin
-      bdn_tb_abort_takeover directed;
+      bdn_tb_abort_armed directed;
       directed = new(apb_if, codec_if, dram_if, reset_if, test, seed, cfg);
       env = directed;
     end else if (cfg.campaign) begin
