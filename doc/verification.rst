@@ -222,11 +222,13 @@ Test                        What it checks
                             completion, and a job armed at ``abort_done`` must
                             complete
 ``abort_armed``             A job aborted in mid-frame with the next job armed
-                            behind it, and one aborted with ``CTRL.arm`` written
-                            while ``STATUS.aborting`` is set. ``STATUS.armed``
-                            must read clear from the first read after the abort
-                            up to ``abort_done``, the dropped job must not start,
-                            and it must complete once armed again
+                            behind it, one aborted with ``CTRL.arm`` written
+                            while ``STATUS.aborting`` is set, and one aborted by
+                            a ``CTRL`` write of 3 (arm and abort at once).
+                            ``STATUS.armed`` must read clear from the first read
+                            after the abort up to ``abort_done``, the dropped
+                            job must not start, and it must complete once armed
+                            again
 ``perf_p010``               A 1920x1088 P010 frame with DRAM latency 100 to 250
 ``perf_nv12``               The same at 8 bits, read back in bursts of 32 tiles
 ``campaign_ci``             300 injected faults over full jobs (corrupt records and

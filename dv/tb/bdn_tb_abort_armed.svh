@@ -84,9 +84,11 @@ class bdn_tb_abort_armed extends bdn_tb_abort_takeover;
   endtask
 
   // The running job is aborted in mid-frame with the next job armed behind
-  // it, or with during set, armed while the abort runs. Either way the next
-  // job is dropped and only runs once armed again after abort_done.
-  task automatic armed_round(bdn_tb_job_desc desc, bdn_tb_job_desc next, bit during);
+  // it, armed while the abort runs (during) or armed by the abort write
+  // itself (with_abort). Either way the next job is dropped and only runs
+  // once armed again after abort_done.
+  task automatic armed_round(bdn_tb_job_desc desc, bdn_tb_job_desc next, bit during,
+                             bit with_abort);
     bit    [31:0] status;
     bit    [31:0] count;
     bit    [31:0] value;
@@ -98,14 +100,18 @@ class bdn_tb_abort_armed extends bdn_tb_abort_takeover;
       what = $sformatf(
           "job %0d aborted with job %0d armed during the abort", desc.index, next.index
       );
+    if (with_abort)
+      what = $sformatf(
+          "job %0d aborted with job %0d armed in the abort write", desc.index, next.index
+      );
     running = desc;
 
     // Next job in the shadow, armed only in the first round
     start_job(desc, 1'b1);
     write_descriptor(next);
-    if (!during) apb.write(12'h004, 32'h1);
-    expect_value(12'h008, 32'h1F, 32'h1 | 32'(!during) << 1 | 32'(desc.frame_parity) << 4, {
-                 what, ": STATUS before the abort"});
+    if (!during && !with_abort) apb.write(12'h004, 32'h1);
+    expect_value(12'h008, 32'h1F, 32'h1 | 32'(!during && !with_abort) << 1 |
+                 32'(desc.frame_parity) << 4, {what, ": STATUS before the abort"});
 
     wait_mid_frame(desc, ok);
     if (!ok) return;
@@ -120,7 +126,9 @@ class bdn_tb_abort_armed extends bdn_tb_abort_takeover;
     arm_during = during;
     status_watch = 1'b1;
     echo_dram.keep_window = during;
+    abort_ctrl = with_abort ? 32'h3 : 32'h2;
     abort_job(desc);
+    abort_ctrl = 32'h2;
     status_watch = 1'b0;
     echo_dram.keep_window = 1'b0;
 
@@ -166,8 +174,9 @@ class bdn_tb_abort_armed extends bdn_tb_abort_takeover;
   task automatic run_abort_armed();
     setup();
     irq_mask = 32'hF;
-    armed_round(cfg.jobs[0], cfg.jobs[1], 1'b0);
-    armed_round(cfg.jobs[2], cfg.jobs[3], 1'b1);
+    armed_round(cfg.jobs[0], cfg.jobs[1], 1'b0, 1'b0);
+    armed_round(cfg.jobs[2], cfg.jobs[3], 1'b1, 1'b0);
+    armed_round(cfg.jobs[4], cfg.jobs[5], 1'b0, 1'b1);
     finish();
   endtask
 

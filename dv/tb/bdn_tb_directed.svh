@@ -372,6 +372,8 @@ class bdn_tb_directed extends bdn_tb_env;
   int              tolerated_tags       [ $];
   int              tolerated;
   bit              abort_pending;
+  // CTRL value of the abort write, with the arm bit set to write both at once
+  bit       [31:0] abort_ctrl;
   int              abort_reads_needed;
   longint          abort_retry_addr;
   bit              abort_done_seen;
@@ -396,6 +398,7 @@ class bdn_tb_directed extends bdn_tb_env;
     foreach (cause_records[i]) cause_records[i] = 0;
     tolerated = 0;
     abort_pending = 1'b0;
+    abort_ctrl = 32'h2;
     abort_reads_needed = 0;
     abort_retry_addr = -1;
     abort_done_seen = 1'b0;
@@ -582,7 +585,7 @@ class bdn_tb_directed extends bdn_tb_env;
     abort_pending = 1'b1;
     abort_done_seen = 1'b0;
     abort_cycle = cycle;
-    apb.write(12'h004, 32'h2);
+    apb.write(12'h004, abort_ctrl);
     while (!abort_done_seen) begin
       service_irq();
       if (!abort_done_seen) clocks(4);

@@ -175,7 +175,7 @@ the aperture's checker in `rtl/check`.
 | `abort_sweep` | One job per offset of the `CTRL.abort` access from the `CTRL.arm` access, 2 to 40 cycles, while the prefetcher issues its first header row reads and DRAM answers every read 300 cycles after its address and takes read addresses at random half the time. Each aborted job is followed by a job armed as soon as `abort_done` is seen. The trace check takes each pair on its own | The abort checks, `abort_done` not before the last beat or response of every DRAM access (checked in the cycle the interrupt rises), `STATUS` idle then, and the next job completes (`JOB_COUNT`) with its DRAM image |
 | `arm_first_cycle` | A one-tile write, and in the next job a one-tile read, presented in the cycle after the `CTRL.arm` access of an idle block, with a `STATUS` read set up in that cycle. Then a chain of jobs whose last record write response is held and released alone, with the next frame's first write and read held at the switch. The first job measures the delay from that response to the completion, and each later one arms the next job aimed at -1, 0 and +1 cycles from its completion as predicted by the delay of the job before, then at 0 until one arm has landed in the completion cycle | `STATUS` active with the job's parity, each access held through the 768-cycle bitmap clear and served with OKAY and the expected data, `REFUSED_WRITES` and `ILLEGAL_READS` zero. In the chain the outcome follows where the arm landed against the completion, which is the cycle before the first one with the `job_done` interrupt up. An arm in or before the completion cycle has the held write and read served with OKAY and the expected data, taken at least 768 cycles after the completion. A later arm has both answered with SLVERR (the read with zeros) and counted in `REFUSED_WRITES` and `ILLEGAL_READS`, and the tile is then written again and the read repeated. Every job completes with its DRAM image, and the test fails unless at least one arm landed in the completion cycle |
 | `abort_takeover` | Rounds of three jobs. The first job's header line write responses are held at its end, with the second job armed behind it and the next frame's first write and read held at the switch. The newest held response is released last, at a cycle chosen so that `CTRL.abort` lands at the round's offset from the first job's completion, from 2 cycles before to 4 cycles after it. The header line writes that waited behind it then go out and are answered at the fixed DRAM latency, so the completion follows the release by a fixed delay. The 4-cycle round goes first. Its abort is placed once the `job_done` interrupt is up, and it measures that delay and the one from the job's last DRAM write response to its completion. DRAM answers one record read of the first job after its read timeout, a little after each abort. The third job is armed at `abort_done`, writes its frame and reads its reference | The abort checks. Each abort must land at its offset, counted from the completion seen (the cycle before the `job_done` interrupt rises) or, when the abort comes first, from the completion that the first job's last DRAM write response predicts, and that response must come when the release predicts. An abort before the completion leaves `job_done` clear, `JOB_COUNT` as it was and the first job in the active copy. An abort after it finds the first job counted and the second one's tags in the active copy. In the completion cycle either outcome passes if `job_done`, `JOB_COUNT` and the active copy agree, and the log names the one seen. `STATUS.armed` is clear in the first read after the abort and `STATUS` is idle at `abort_done`. The held write and read get SLVERR (the read with zeros) and count in `REFUSED_WRITES` and `ILLEGAL_READS`. The late read logs one cause 6 record and one `STALE_COUNT` per round. The first job's DRAM image matches in every round, and the third job completes with its image and read data |
-| `abort_armed` | Two rounds, each with an 8x2-tile NV12 job aborted in mid-frame, with half its reads issued, codec reads outstanding, its last writes still to come and DRAM busy. The codec spaces its bursts 16 cycles apart so that the frame lasts long enough to be caught in the middle. In the first round the next job is armed behind the running one. In the second its descriptor is in the shadow and `CTRL.arm` is written once a `STATUS` read during the abort shows `aborting`. `STATUS` is read over and over until `abort_done`, and then the dropped job is armed again and runs | The abort checks. `STATUS` reads active and armed (first round) or active only (second round) before the abort. In the first read after the abort `armed` is clear and `aborting` set, `armed` stays clear in every read up to `abort_done`, and a read after the arm must still show `aborting`. `IRQ_STATUS` shows `abort_done` without `job_done`. After `abort_done` `STATUS` is idle and `JOB_COUNT` and the active `TAGS` (0x0C8) are as before the abort, so the dropped job has not started. `REFUSED_WRITES` grows by the probe write, and by one more only when a write was presented at the abort. The job armed again after `abort_done` completes with its DRAM image and read data |
+| `abort_armed` | Three rounds, each with an 8x2-tile NV12 job aborted in mid-frame, with half its reads issued, codec reads outstanding, its last writes still to come and DRAM busy. The codec spaces its bursts 16 cycles apart so that the frame lasts long enough to be caught in the middle. In the first round the next job is armed behind the running one. In the second its descriptor is in the shadow and `CTRL.arm` is written once a `STATUS` read during the abort shows `aborting`. In the third the abort is a `CTRL` write of 3, which arms the descriptor in the shadow in the same access. `STATUS` is read over and over until `abort_done`, and then the dropped job is armed again and runs | The abort checks. `STATUS` reads active and armed (first round) or active only (second and third rounds) before the abort. In the first read after the abort `armed` is clear and `aborting` set, `armed` stays clear in every read up to `abort_done`, and a read after the arm must still show `aborting`. `IRQ_STATUS` shows `abort_done` without `job_done`. After `abort_done` `STATUS` is idle and `JOB_COUNT` and the active `TAGS` (0x0C8) are as before the abort, so the dropped job has not started. `REFUSED_WRITES` grows by the probe write, and by one more only when a write was presented at the abort. The job armed again after `abort_done` completes with its DRAM image and read data |
 | `fault_once_irq` | A corrupt luma tile below the window read once and the interrupt serviced and cleared, the tile read again below the window, the window moved onto it so that its fill gets SLVERR, the tile read inside the window, then a corrupt chroma tile read, with the interrupt masked to the fault bits | No record, no count, no `fault_logged` and no interrupt from the repeats, the interrupt and one record for the other tile, `FAULT_COUNT` per cause |
 | `apb_after_reset` | Three resets, each followed by a TAGS write whose setup phase is sampled at the first, second or third rising edge after `rst_n` rises, with a codec write and read at the same edge, then a job | The write completes without PSLVERR once PREADY rises and reads back, both codec probes get SLVERR, `ILLEGAL_READS` and `REFUSED_WRITES` 1, no fault and no interrupt |
 | `retire_both_planes` | A 64x2048 frame whose first fills of luma row 1 and chroma row 0 are held for 2,500 cycles, moves of both windows onto those rows within a few reads, then skips of both planes far down followed by moves of both | Tiering check; the dispatch arm for both planes freeing at once, which `make coverage` shows |
