@@ -776,11 +776,26 @@ Each piece's ports carry the budgets of ``syn/budgets/<piece>.sdc``, which
 ``make budgets`` derives from the whole block's synthesis as the README's
 synthesis section describes. A port that has no budget there gets half the
 cycle. Inputs are driven by a ``BUFx2`` cell and every output drives 4 fF.
-Every input is taken to hold until 50 ps after the clock edge, so every
-output must hold that long (an output minimum delay of -50 ps).
+An input may change from the clock edge on and an output need only hold until
+the edge, so every minimum port delay is 0. The hold margin of the repair
+(20 ps) is what each side of a cut keeps against skew between pieces.
+
+Up to placement the port delays count from the ideal clock. After the clock
+tree is built, ``syn/port_reference.tcl`` takes the register clock pin whose
+slow-corner latency is nearest the mean over the piece's register clock pins,
+reads ``syn/constraint.sdc`` again so that every port delay counts from the
+clock at that pin, and runs the timing repair of the CTS step under these
+delays (the flow's own repair there is skipped). The later steps read the
+delays with the pin from the flow's SDC files. For example, an output with a
+maximum delay of 2,000 ps must settle 500 ps after the clock edge reaches the
+reference pin, whatever the latency of the piece's tree. When the pieces are
+put together, the block's clock tree must bring the reference pin of every
+piece the same clock at both corners. ``syn/pnr_report.tcl`` gives the pin and
+its slow-corner latency in the routed layout, and a piece fails when a port
+delay of its final SDC does not count from that one pin.
 
 The reset input of a piece carries the synchronizer's output, with a maximum
-input delay from its budget and a minimum of 50 ps, and it is timed like any
+input delay from its budget and a minimum of 0, and it is timed like any
 other input. OpenSTA checks recovery and removal at the reset pins of the
 ASAP7 flops by default and the flow's steps leave that on, so the flow builds
 and repairs each piece's reset tree against both checks, and

@@ -71,7 +71,8 @@ def write_budget(path, header, budgets, untimed, directions, period):
             groups[(command, edge, delay(directions[port], point, period))].append(port)
     lines = [header]
     for (command, edge, value), ports in sorted(groups.items()):
-        lines.append(f"{command} -max -{edge} {value} -clock clk [get_ports {port_list(ports)}]")
+        lines.append(f"{command} -max -{edge} {value} -clock clk {{*}}$port_reference "
+                     f"[get_ports {port_list(ports)}]")
     inputs = [port for port in untimed if directions[port] == "input"]
     outputs = [port for port in untimed if directions[port] != "input"]
     if inputs:

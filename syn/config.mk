@@ -60,6 +60,15 @@ export CORE_UTILIZATION ?= 30
 export PLACE_DENSITY ?= 0.45
 export MACRO_PLACE_HALO = 4 4
 
+# Port delays
+#
+# A piece's port delays count from the clock at one of its own flops once
+# the clock tree is in, and the repair after CTS runs under them.
+ifneq ($(UNIT),bdn_fbc)
+export POST_CTS_TCL = $(BDN_SYN_DIR)/port_reference.tcl
+export SKIP_CTS_REPAIR_TIMING = 1
+endif
+
 # Timing repair
 #
 # Hold is repaired to a small margin, because the fast corner left -12 ps on

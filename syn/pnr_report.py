@@ -6,7 +6,8 @@ import sys
 from pathlib import Path
 
 SUMMARY_KEYS = ("design", "stage", "parasitics", "cells", "macros", "cell_area", "macro_area",
-                "core_area", "nets", "routed_nets", "reset_port", "complete")
+                "core_area", "nets", "routed_nets", "reset_port", "port_reference", "port_latency",
+                "complete")
 CORNERS = (("WC", "slow"), ("BC", "fast"))
 ELAPSED = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec")
 VIOLATIONS = re.compile(r"Number of violations = (\d+)\.")
@@ -117,6 +118,8 @@ def unit_results(work, unit):
         for delay, check in (("max", "setup"), ("min", "hold")):
             result[f"{check}_{name}"] = worst_path(reports / f"bdn_pnr_{corner}_{delay}.json")
     result["reset_port"] = summary["reset_port"] == "1"
+    result["port_reference"] = summary["port_reference"]
+    result["port_latency"] = summary["port_latency"]
     result["reset_checks"] = {
         f"{check} {name}": reset_checks(reports / f"bdn_pnr_{corner}_{delay}_reset.json")
         for corner, name in CORNERS
@@ -135,6 +138,8 @@ def failures(result):
         found.append(f"{result['drc']} router DRC violations")
     if not result["netlist"]:
         found.append("control outputs unknown after reset in the final netlist")
+    if result["port_reference"] == "none" and result["unit"] != "bdn_fbc":
+        found.append("port delays count from no register clock pin")
     if result["reset_port"]:
         for check, count in result["reset_checks"].items():
             if count == 0:
@@ -169,6 +174,7 @@ def main():
             f"hold {result['hold_slow']['slack']:.1f}/{result['hold_fast']['slack']:.1f} ps "
             f"(slow/fast) routed {result['routed']}/{result['nets']} nets "
             f"drc {result['drc']} netlist {'PASS' if result['netlist'] else 'FAIL'} "
+            f"ports from {result['port_reference']} at {result['port_latency']} ps "
             f"time {result['seconds'] / 60:.1f} min")
         for problem in problems:
             lines.append(f"pnr: {unit}   {problem}")

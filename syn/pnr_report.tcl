@@ -86,6 +86,24 @@ foreach scene {WC BC} {
   }
 }
 
+# Port reference
+#
+# Every port delay of a piece must count from the register clock pin that
+# syn/port_reference.tcl chose after CTS.
+set sdc_text [read [set sdc_file [open $::env(RESULTS_DIR)/$stage.sdc r]]]
+close $sdc_file
+set port_delays [regexp -all -line -- {^set_(input|output)_delay } $sdc_text]
+set referenced [regexp -all -line -- {^set_(input|output)_delay .*-reference_pin } $sdc_text]
+set reference_pins [lsort -unique \
+  [regexp -all -inline -- {-reference_pin \[get_pins \{[^\}]+\}\]} $sdc_text]]
+set port_reference none
+set port_latency none
+if {$port_delays > 0 && $referenced == $port_delays && [llength $reference_pins] == 1 &&
+    [regexp -- {\{([^\}]+)\}} [lindex $reference_pins 0] -> pin]} {
+  set port_reference $pin
+  set port_latency [format %.1f [get_property [get_pins $pin] arrival_max_rise]]
+}
+
 set summary [open $report_dir/bdn_pnr.txt w]
 puts $summary "design $::env(DESIGN_NAME)"
 puts $summary "stage $stage"
@@ -98,5 +116,7 @@ puts $summary "core_area [format %.1f $core_area]"
 puts $summary "nets $net_count"
 puts $summary "routed_nets $routed_count"
 puts $summary "reset_port $reset_port"
+puts $summary "port_reference $port_reference"
+puts $summary "port_latency $port_latency"
 puts $summary "complete 1"
 close $summary
