@@ -863,51 +863,19 @@ cell models and our flops over 20,000 random cycles with resets in Icarus.
 Results
 ~~~~~~~
 
-Job control was run through the flow on the RTL of this branch. It has 12
-register-file macros (``fakeregfile_128x64``) for the tile bitmap, and the
-floorplan gives a core of 14,638 um2 at 43 % utilization. Synthesis to the end
-of global routing took 37 minutes with two threads on a shared machine. The
-detailed router's first pass took another 33 minutes and left 5,488
-violations, most of them end-of-line keep-out and spacing on M2, and its
-later passes had not ended when this section was written. The figures below
-are therefore from the layout after global routing, with parasitics estimated
-from placement, and the unit has no pass or fail line yet.
-
-==========================  ===================
-Figure                      ``bdn_job_ctrl``
-==========================  ===================
-Cells (without tap cells)   22,680
-Macros                      12
-Area (um2)                  2,887 cells, 3,371 macros
-Setup slack, slow corner    +574 ps
-Setup slack, fast corner    +1,066 ps
-Hold slack, slow corner     +68 ps
-Hold slack, fast corner     -12 ps
-==========================  ===================
-
-The synthesized netlist of job control passes the netlist reset check (15
-control outputs known from the first cycle after reset). Its ``job_desc``
-output still has unknown bits after reset, which the check prints only.
-
-The worst hold path at the fast corner runs from the input port
-``apt_job_tile_pos`` straight to the read address of the bitmap macro. The
-input's minimum delay is counted from an ideal clock, while the macro's clock
-arrives 268 ps late through the clock tree, so the flow puts about 20 hold
-buffers on each of these address bits. The global router's own parasitics
-give no hold violation, and the final figure will come from the extracted layout.
-
-No other piece and not the whole block has been laid out. The synthesized
-netlists of the other pieces from ``make synth`` pass the netlist reset check
-with the control outputs listed for them, apart from the ring bank, which has
-no reset input and no control output, so the check stops before it starts.
+The Measured results section of the README gives the layout of each piece
+under the current budgets, with its pass or fail line. The final netlist of
+job control passes the reset check with its 16 control outputs known, and the
+synthesized netlists of the other pieces from ``make synth`` pass with the
+control outputs listed for them. The ring bank has no reset input and lists
+no control output.
 
 The netlist of the whole block from a run of ``make synth`` on the RTL before
 the fill path change passes the reset check and ``smoke_nv12``, both through
-``make netlist-test``. The netlist of the committed RTL (590,798 cells) passes
-the reset check with the same 13 control outputs known, and its Verilator
-build for ``smoke_nv12`` was stopped twice by the memory guard of
-``dv/netlist/run_block.sh`` while other jobs shared the machine, so the test
-has not been run on it. The figures below are from the earlier netlist. The netlist keeps 92 submodules of the block and holds
+``make netlist-test``. The netlist of the committed RTL passes the reset check
+with the same 13 control outputs known, and ``smoke_nv12`` has not been run on
+it (README, Known issues). The figures below are from the earlier netlist,
+which keeps 92 submodules of the block and holds
 586,394 cells, 68,540 of them flops (49,041 ``DFFHQx4`` and 19,499
 ``DFFASRHQNx1``), and 140 macros (100 ``fakeregfile_128x64``, 32
 ``fakeram7_2048x39`` and 8 ``fakeregfile_64x64``). The times below are from a

@@ -1,8 +1,8 @@
 # Port delays of a laid-out piece from the clock at one of its own flops
 
 # Run by the flow after clock tree synthesis (POST_CTS_TCL). The budgets
-# assume an ideal clock, while each piece's flops now sit behind its own
-# clock tree. We count the port delays from the register clock pin whose
+# assume an ideal clock, while after CTS each piece's flops sit behind its
+# own clock tree. We count the port delays from the register clock pin whose
 # latency is nearest the piece's mean, because the block's clock tree must
 # bring that pin of every piece the same clock. The timing repair that the
 # flow skips after CTS (SKIP_CTS_REPAIR_TIMING) runs here under the new
@@ -37,7 +37,8 @@ puts [format "port reference: %s at %.1f ps, mean %.1f ps over %d register clock
 #
 # OpenSTA keeps a port delay per port and clock, and unset removes it only
 # when given -clock. A delay read without -reference_pin drops the pin of its
-# port, as a budget file in the old format would, so we check the result.
+# port, as a budget file written without $port_reference would, so we check
+# the result.
 unset_input_delay -clock clk [all_inputs]
 unset_output_delay -clock clk [all_outputs]
 set ::bdn_port_reference [get_full_name $reference]

@@ -9,8 +9,8 @@ tiles. The testbench never computes an expected value itself.
 
 ```
 dv/tb/run.sh <test> [seed]
-make -f dv/tb/tb.mk tb-test     # every CI test
-make -f dv/tb/tb.mk perf        # perf_p010, outside CI
+make test     # unit benches, model tests and every test of dv/tests/ci_tests.txt
+make perf     # the tests of dv/tests/perf_tests.txt, outside CI
 ```
 
 `run.sh` builds the simulator once into `build/tb/obj` (again when a source
@@ -248,6 +248,8 @@ out 40 cycles after that write's data. The trapped tile must log a recovered
 header line for `RM`) and conceals the read tiles. With `conceal_slverr` the
 concealed tiles are expected with SLVERR on every beat.
 
+| Key | Meaning |
+| --- | --- |
 | `read_steps` | An explicit read plan (read pattern `plan`): `["rows", plane, first, last, wait]`, `["raster", wait]` (every row in raster order, in bursts of at most `read_burst_max` tiles), `["tile", plane, row, col, tiles, wait, idle]` and `["pause", cycles]` |
 | `check_hit_latency` | Worst and 99th percentile first-beat latency of the reads that the tiering model knows are ring hits. A tile counts when its fill was issued at least 600 cycles before the read and no record read of it falls between then and the read's first beat, because a miss read of a tile below the window can look like its fill in the trace |
 | `settle_expect` | Tiles `[plane, row, col]` whose first request must be followed by a codec pause long enough for the tiering check's pause rule. The check fails when the pause is too short, and it also asks that the header row of every row of the filled window prefix has been read by the end of the pause |
